@@ -1,0 +1,36 @@
+# Nessebar-LLC build and test entry points
+
+LLC_SETS  ?= 256
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_F     := rtl/nb_llc.f
+TOP       := nb_llc_slice
+
+.PHONY: all lint test elab model synth pnr clean
+
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=256 -f $(RTL_F) rtl/lint_waivers.vlt
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=2048 -f $(RTL_F) rtl/lint_waivers.vlt
+	$(SLANG) --top $(TOP) -G LLC_SETS=256 -f $(RTL_F) --quiet
+	$(SLANG) --top $(TOP) -G LLC_SETS=2048 -f $(RTL_F) --quiet
+
+test:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
+
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP) -G LLC_SETS=256; \
+	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit -mapped; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

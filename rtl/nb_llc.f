@@ -1,0 +1,2 @@
+rtl/nb_pkg.sv
+rtl/nb_llc_slice.sv
