@@ -263,6 +263,7 @@ package nb_pkg;
     nb_op_source_e   src;
     logic            repass;
     nb_trk_t         trk;
+    nb_core_t        core;
     nb_line_addr_t   line;
     logic            spare_valid;
     nb_trk_t         spare_wbb;
@@ -311,7 +312,9 @@ package nb_pkg;
     nb_trk_t       fwd_wbb;
     logic          send_dat;
     nb_mesi_e      grant;
+    logic          grant_m_if_dirty;
     logic          grant_c4;
+    logic          force_poison;
     logic          dat_by_hit;
     logic          send_rsp;
     nb_rsp_op_e    rsp_op;
@@ -327,6 +330,33 @@ package nb_pkg;
     nb_sf_set_t    sf_set;
     nb_sf_way_t    sf_way;
   } nb_trk_plan_t;
+
+  // A tracker asking for a pass: first pass of a write-back buffer, wake-up,
+  // retry, cleanup or data pass
+  typedef struct packed {
+    nb_pipe_opcode_e op;
+    nb_line_addr_t   line;
+    logic            in_cam;
+  } nb_trk_pass_t;
+
+  // Ways a live tracker owns; victim choice and set/way walks skip them
+  typedef struct packed {
+    logic        own_llc;
+    nb_llc_set_t llc_set;
+    nb_llc_way_t llc_way;
+    logic        own_sf;
+    nb_sf_set_t  sf_set;
+    nb_sf_way_t  sf_way;
+  } nb_trk_own_t;
+
+  // Result of the P1 checks, seen by the arbiter, the ingress and the trackers
+  typedef struct packed {
+    nb_p1_outcome_e outcome;
+    logic           fwd;
+    nb_trk_t        fwd_wbb;
+    nb_trk_t        tail;
+    nb_pipe_op_t    op;
+  } nb_p1_result_t;
 
   // Data array operations from P4, at most two per pass, same bank
   typedef enum logic [1:0] {

@@ -1,0 +1,406 @@
+Microarchitecture
+=================
+
+This page describes how the slice is built inside: the units, the signals
+between them and the rules each unit relies on. What is seen at the ports is
+in :doc:`interface`. Shared types are in ``rtl/nb_pkg.sv`` and every signal
+below uses them.
+
+Units and instances
+-------------------
+
+.. code-block:: text
+
+              REQ WB SNPRSP ACK                      SNP RSP DAT credit verdict
+                     |                                     ^
+                +----v-----+   P0 op   +-----------+  P4   |
+                | ingress  |---------->| tag pipe  |-------+------------+
+                | + arb    |<----------| P1 .. P5  |       |            |
+                +----+-----+  P1 res   +-----+-----+       |            |
+                     |                       | plans       |            |
+                     |  alloc, answers  +----v-----+  DAT/RSP req  +----+----+
+                     +----------------->| trackers |-------------->| egress  |
+                                        | + snoop  |               +----^----+
+                                        +--+----+--+                    | hit beats
+                              AR/AW req    |    | copy            +-----+------+
+                          +----------------+    |                 | data array |
+                     +----v-----+        +------v------+  fills   | 4 banks    |
+        AXI master <-| mem port |<------>| line buffers|<-------->|            |
+                     +----------+        +-------------+  writes  +------------+
+
+======================  ==================  =================================================
+Instance                Module              Job
+======================  ==================  =================================================
+``u_rst_sync``          nb_rst_sync         synchronous release of ``rst_n``
+``u_ingress``           nb_ingress          REQ entries, credits, WB, SNPRSP and ACK intake
+``u_arb``               nb_issue_arb        P0: picks one operation per cycle
+``u_tag_pipe``          nb_tag_pipe         P1 to P5, tag and SF rows, decision table
+``u_trk``               nb_trackers         tracker file, hazard CAM, chains, completion
+``u_snoop``             nb_snoop_engine     SNP dispatch (inside ``u_trk``)
+``u_data_array``        nb_data_array       four data banks, queues, SECDED, poison
+``u_line_buf``          nb_line_buf         the three line-buffer arrays and their ports
+``u_mem_port``          nb_mem_port         AXI4 master, write-pending table, caps
+``u_egress``            nb_egress           DAT and RSP channels
+``u_regs``              nb_regs             APB registers, error log, interrupt
+======================  ==================  =================================================
+
+Inside ``u_tag_pipe`` each bank is ``g_bank[b]`` with its rows in
+``u_llc_ram`` and ``u_sf_ram``. Inside ``u_data_array`` each bank is
+``g_bank[b]`` with its rows in ``u_data_ram``. The verification backdoor
+depends on these names.
+
+Trackers
+--------
+
+Tracker IDs 0 to 47 are MSHRs and 48 to 79 are write-back buffers (WBBs).
+Every operation owns one tracker from P0, or from WB intake for a write-back,
+until it retires. The tracker file keeps a request record (``nb_trk_rec_t``)
+and a plan (``nb_trk_plan_t``) for each.
+
+Allocation happens in three places, and each takes its ID from a registered
+free list so that two allocators never pick the same tracker in one cycle:
+
+* The arbiter takes the lowest free MSHR at P0 for a core request and writes
+  its record (``arb_trk_alloc_p0``). MSHR quotas are checked from
+  ``trk_arb_mshr_free_cnt`` and ``trk_arb_core_busy``: core c may take an MSHR
+  when it holds none (its reserved one), or when the free count is larger than
+  the number of cores that hold none.
+* The ingress takes the lowest free WBB for an incoming WriteBack or
+  EvictNotice (``ing_trk_wbb_alloc``), only while more than four WBBs are free.
+* The arbiter takes the highest free WBB as a spare (``arb_trk_spare_take_p0``)
+  for any operation that may need one in P4 (a dirty LLC victim or a
+  back-invalidation). P4 either turns the spare into a live tracker
+  (``pipe_trk_alloc_p4``) or frees it (``pipe_trk_spare_free_p4``). A squash in
+  P1 frees it too.
+
+Hazard CAM and chains
+~~~~~~~~~~~~~~~~~~~~~
+
+The CAM holds the line of every tracker that has passed P1 and not retired.
+An operation enters it at the end of its P1, or at P4 for a tracker that P4
+creates (victim or back-invalidation WBB). A P4 entry is safe because any
+operation on the same SF set that reaches P1 while the creator is in P2 to P5
+is squashed by the set-conflict check.
+
+In P1 the pipe sends the line and tracker (``pipe_trk_cam_p1``) and the tracker
+file answers in the same cycle (``trk_pipe_cam_p1``): hit, the tail of the
+line's chain, and whether that tail is a WBB whose pass is done and whose data
+is valid. The pipe then broadcasts the outcome (``pipe_all_p1_result``):
+
+* squash on a set conflict. A core request stays in its ingress entry and its
+  MSHR and spare are freed. A tracker's pass request stays set.
+* link when the CAM hits a tail that cannot forward. The new tracker waits
+  behind the tail and its request leaves the ingress entry.
+* proceed otherwise, with ``fwd`` set when the tail can forward.
+
+Operations with ``op.repass`` set are already in the CAM and skip the link.
+
+A retiring tracker wakes its successor, which sets its pass request with
+``in_cam`` set. For a forwarding read the read is linked behind the WBB but
+proceeds at once, the WBB is pinned until the copy has read both beats, and the
+read does not retire before the WBB has. This keeps the read's successor asleep
+until both are gone.
+
+Busy ways
+~~~~~~~~~
+
+Every tracker exports the LLC and SF ways it owns (``trk_pipe_own``,
+``nb_trk_own_t``), set from its plan at P4 and cleared at retirement. P2
+compares the pass's sets with all 80 and registers two masks for P3. LLC and
+SF victim choice skip busy ways. When every candidate is busy, the plan asks
+for a retry (``plan.repass``), and the tracker asks for its pass again only
+after some tracker has retired.
+
+Completion
+~~~~~~~~~~
+
+After its pass a tracker works through its plan without the pipe:
+
+#. It hands its snoop targets to the snoop engine, which sends one SNP per
+   target and counts answers (``ing_trk_snp_answer``). An owner that answers
+   without data makes the tracker read memory instead. A SnpShared answered
+   with I leaves a cleanup pass to run.
+#. It asks for its data: an AXI read (``trk_mem_rd_req``), a copy from a WBB
+   (``trk_lb_copy_req``), or it waits for the bank read that P4 queued. Each
+   source reports completion (``mem_trk_rd_done``, ``lb_trk_done``).
+#. When snoops and data are complete it sends what the plan asks: DAT from
+   its buffer (``trk_egr_dat_req``), RSP (``trk_egr_rsp_req``), an AXI write
+   (``trk_mem_wr_req``, done at the last W beat, ``mem_trk_wr_done``), a
+   cleanup pass or a data pass (``trk_arb_pass_req``).
+#. It retires when nothing is outstanding: CompAck if the plan waits for one,
+   the last W beat of its write, the bank's read of its buffer for a queued
+   bank write (``dat_trk_wr_done``), the egress's last DAT flit, and its
+   forwarding WBB.
+
+The grant of a ReadUnique whose owner answered dirty becomes M
+(``plan.grant_m_if_dirty``). A ReadShared that gets dirty data from an owner
+sends S to the requester and the data to memory (``plan.mem_write_if_dirty``).
+
+All LLC data writes are queued by P4 of a pass whose data is already in the
+tracker's buffer: a WriteBack's first pass, or the data pass of an atomic,
+I/O write or back-invalidation with dirty data. Nothing writes a bank outside
+the pipe, so the bank queues see writes and reads in pass order.
+
+Pipeline
+--------
+
+======  ==========================================================================
+Stage   Work
+======  ==========================================================================
+P0      ``nb_issue_arb`` picks from registered readiness and drives the row address
+P1      row read of the LLC and SF rows, hazard CAM, set-conflict check, outcome
+P2      SECDED correction of every way of both rows, busy-way masks
+P3      tag compares, SRRIP victim, SF victim, presence decode
+P4      decision table, plan, row images, bank operations, errors and events
+P5      write of both rows with fresh check bits
+======  ==========================================================================
+
+The tag and SF RAMs are single-port, so the arbiter never issues to a bank
+whose port is written in the next cycle (an operation issued four cycles
+earlier to that bank). A P1 operation whose LLC or SF set matches any
+operation in P2 to P5 is squashed.
+
+Readiness for P0 is registered. The arbiter keeps credits per bank for the
+egress hit FIFO (one line per operation that may hit) and the bank queue (two
+operations per pass). Credits return from P4 when unused
+(``pipe_arb_credit_ret_p4``), from the egress when a line leaves
+(``egr_arb_hit_credit_ret``), and from the data array when an operation leaves
+its queue (``dat_arb_credit_ret``).
+
+Priorities in P0, highest first: tracker passes, I/O line operations, core
+requests in round robin over cores, maintenance and scrub, with one slot in
+sixteen guaranteed to the last two. Among tracker passes the arbiter takes the
+lowest ready ID after a rotating pointer.
+
+Data path
+---------
+
+Line buffers
+~~~~~~~~~~~~
+
+``nb_line_buf`` holds three 1R1W arrays, one beat per row: MSHR lines (96
+rows), and the WBB lines split by the parity of the WBB index (32 rows each).
+Each array has one write and one read per cycle, shared as follows.
+
+==============  =====================================  =========================
+Array           Writers, highest priority first         Readers
+==============  =====================================  =========================
+MSHR            bank fills, copies, AXI read data,      egress, AXI write, banks
+                snoop data, ALU and I/O data
+WBB (two)       bank fills, WB data, snoop data         AXI write, banks, copies
+==============  =====================================  =========================
+
+Bank fills are never stalled. Each bank has a two-beat fill FIFO in the line
+buffer, and a bank starts a read into a buffer only while that FIFO is empty
+(``lb_dat_fill_room``). Every other writer has a valid/ready port and reports
+its own completion when its last beat is accepted. The line buffer reports
+completion for bank fills and copies (``lb_trk_done``). Read data returns one
+cycle after the read is granted and cannot be stalled, so a reader asks only
+when it can take the beat.
+
+Data array
+~~~~~~~~~~
+
+Each bank has an in-order queue of ``nb_bank_req_t`` operations. P4 pushes at
+most two per pass, both to the pass's bank, the first one first (a victim read
+before the write that replaces it). A line read or write holds the bank for
+two cycles. Reads to the egress carry the DAT header and go out through the
+bank's egress FIFO, whose room the arbiter reserved. Reads to a buffer go to
+the line buffer's fill FIFO. Writes read the tracker's buffer, beat by beat,
+through the line buffer's read port, and report ``dat_trk_wr_done`` once both
+beats are read.
+
+Memory port
+~~~~~~~~~~~
+
+The AXI read for MSHR m uses ARID m and writes the beats into m's buffer with
+RUSER as poison (RRESP error also poisons). The AXI write of any tracker gets a
+write-pending-table entry whose index is the AWID. An AR or AW whose line is
+in the table waits for that entry's B.
+
+Egress
+~~~~~~
+
+DAT merges the four bank hit FIFOs and tracker requests (which read the MSHR
+array), a whole line at a time. RSP takes tracker requests through a small
+FIFO. SNP is driven by the snoop engine.
+
+Signals between units
+---------------------
+
+Every handshake is valid/ready with the usual rule: a valid is held with its
+payload stable until ready. Arrays are unpacked over cores, trackers or banks
+as the width column says. ``[B]`` is over the four banks.
+
+Ingress, arbiter and pipe
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``ing_arb_req_valid[16]``       logic                  ingress,arb  head entry of core c waits and is not in flight
+``ing_arb_req_msg[16]``         nb_req_msg_t           ingress,arb  that entry
+``arb_ing_issue_p0``            logic                  arb,ingress  the head of ``arb_ing_issue_core_p0`` issued
+``arb_ing_issue_core_p0``       nb_core_t              arb,ingress
+``arb_pipe_valid_p0``           logic                  arb,pipe     an operation issues this cycle
+``arb_pipe_op_p0``              nb_pipe_op_t           arb,pipe     the operation (drives the row address)
+``pipe_all_p1_valid``           logic                  pipe,all     P1 holds an operation
+``pipe_all_p1_result``          nb_p1_result_t         pipe,all     its outcome
+``pipe_all_init_done``          logic                  pipe,all     row initialization walk finished
+``pipe_arb_credit_valid_p4``    logic                  pipe,arb     unused credits return
+``pipe_arb_credit_bank_p4``     nb_bank_t              pipe,arb
+``pipe_arb_credit_egress_p4``   logic                  pipe,arb     one egress line
+``pipe_arb_credit_bankq_p4``    logic [1:0]            pipe,arb     bank-queue slots
+``egr_arb_hit_credit_ret[B]``   logic                  egress,arb   a hit line left the bank's egress FIFO
+``dat_arb_credit_ret[B]``       logic                  data,arb     an operation left the bank's queue
+==============================  =====================  ===========  ==================================================
+
+Ingress, trackers and line buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``trk_ing_wbb_avail``           logic                  trk,ingress  more than four WBBs free (registered)
+``trk_ing_wbb_id``              nb_trk_t               trk,ingress  lowest free WBB (registered)
+``ing_trk_wbb_alloc``           logic                  ingress,trk  take that WBB with this record
+``ing_trk_wbb_rec``             nb_trk_rec_t           ingress,trk
+``ing_trk_wbb_ready``           logic                  ingress,trk  all data of ``ing_trk_wbb_ready_id`` is written
+``ing_trk_wbb_ready_id``        nb_trk_t               ingress,trk
+``ing_trk_snp_answer_valid``    logic                  ingress,trk  a snoop answer, after its data is written
+``ing_trk_snp_answer``          nb_snp_answer_t        ingress,trk
+``ing_trk_ack_valid``           logic                  ingress,trk  CompAck
+``ing_trk_ack``                 nb_ack_msg_t           ingress,trk
+``ing_lb_wb_valid``             logic                  ingress,lb   WB data beat (WBB arrays)
+``lb_ing_wb_ready``             logic                  lb,ingress
+``ing_lb_wb``                   nb_lb_wr_t             ingress,lb
+``ing_lb_snp_valid``            logic                  ingress,lb   snoop data beat (any array)
+``lb_ing_snp_ready``            logic                  lb,ingress
+``ing_lb_snp``                  nb_lb_wr_t             ingress,lb
+==============================  =====================  ===========  ==================================================
+
+Arbiter and trackers
+~~~~~~~~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``trk_arb_pass_req[80]``        logic                  trk,arb      tracker asks for a pass (registered)
+``trk_arb_pass[80]``            nb_trk_pass_t          trk,arb      its operation and line
+``arb_trk_pass_grant_p0``       logic                  arb,trk      pass of ``arb_trk_pass_id_p0`` issued
+``arb_trk_pass_id_p0``          nb_trk_t               arb,trk
+``trk_arb_mshr_free[48]``       logic                  trk,arb      free MSHRs (registered)
+``trk_arb_mshr_free_cnt``       logic [6:0]            trk,arb
+``trk_arb_core_busy[16]``       logic                  trk,arb      core holds at least one MSHR
+``trk_arb_spare_avail``         logic                  trk,arb      a WBB is free for a spare
+``trk_arb_spare_id``            nb_trk_t               trk,arb      highest free WBB
+``arb_trk_alloc_p0``            logic                  arb,trk      MSHR taken for a core request
+``arb_trk_alloc_id_p0``         nb_trk_t               arb,trk
+``arb_trk_alloc_rec_p0``        nb_trk_rec_t           arb,trk
+``arb_trk_spare_take_p0``       logic                  arb,trk      spare WBB reserved
+``arb_trk_spare_id_p0``         nb_trk_t               arb,trk
+==============================  =====================  ===========  ==================================================
+
+Pipe and trackers
+~~~~~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``pipe_trk_cam_valid_p1``       logic                  pipe,trk     CAM lookup
+``pipe_trk_cam_line_p1``        nb_line_addr_t         pipe,trk
+``pipe_trk_cam_id_p1``          nb_trk_t               pipe,trk     the looking tracker, excluded from the match
+``trk_pipe_cam_hit_p1``         logic                  trk,pipe     same-cycle answer
+``trk_pipe_cam_tail_p1``        nb_trk_t               trk,pipe
+``trk_pipe_cam_fwd_p1``         logic                  trk,pipe     the tail is a WBB that can forward
+``pipe_trk_rec_id``             nb_trk_t               pipe,trk     record read port
+``trk_pipe_rec``                nb_trk_rec_t           trk,pipe     same-cycle answer
+``trk_pipe_own[80]``            nb_trk_own_t           trk,pipe     ways each tracker owns (registered)
+``pipe_trk_upd_valid_p4``       logic                  pipe,trk     plan for the pass's tracker
+``pipe_trk_upd_id_p4``          nb_trk_t               pipe,trk
+``pipe_trk_upd_plan_p4``        nb_trk_plan_t          pipe,trk
+``pipe_trk_alloc_valid_p4``     logic                  pipe,trk     the spare becomes a victim or back-inval WBB
+``pipe_trk_alloc_id_p4``        nb_trk_t               pipe,trk
+``pipe_trk_alloc_rec_p4``       nb_trk_rec_t           pipe,trk
+``pipe_trk_alloc_plan_p4``      nb_trk_plan_t          pipe,trk
+``pipe_trk_spare_free_p4``      logic                  pipe,trk     the spare was not needed
+``pipe_trk_spare_free_id_p4``   nb_trk_t               pipe,trk
+==============================  =====================  ===========  ==================================================
+
+Data movement
+~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``pipe_dat_req_valid_p4[2]``    logic                  pipe,data    bank operations of one pass, index 0 first
+``pipe_dat_req_p4[2]``          nb_bank_req_t          pipe,data
+``dat_egr_valid[B]``            logic                  data,egress  hit beat (egress room was reserved)
+``dat_egr_msg[B]``              nb_dat_msg_t           data,egress
+``dat_lb_fill_valid[B]``        logic                  data,lb      bank read beat into a buffer (never stalled)
+``dat_lb_fill[B]``              nb_lb_wr_t             data,lb
+``lb_dat_fill_room[B]``         logic                  lb,data      the bank's fill FIFO is empty (registered)
+``dat_lb_rd_valid[B]``          logic                  data,lb      buffer read for a bank write
+``lb_dat_rd_ready[B]``          logic                  lb,data
+``dat_lb_rd[B]``                nb_lb_rd_t             data,lb
+``lb_dat_rdata_valid[B]``       logic                  lb,data      one cycle after the grant
+``lb_dat_rdata[B]``             nb_lb_rdata_t          lb,data
+``dat_trk_wr_done_valid[B]``    logic                  data,trk     both beats of a bank write were read
+``dat_trk_wr_done_id[B]``       nb_trk_t               data,trk
+``lb_trk_done_valid[3]``        logic                  lb,trk       a bank fill or copy completed, one per array
+``lb_trk_done[3]``              nb_lb_done_t           lb,trk
+``trk_lb_copy_valid``           logic                  trk,lb       copy a WBB line into an MSHR buffer
+``lb_trk_copy_ready``           logic                  lb,trk
+``trk_lb_copy_src``             nb_trk_t               trk,lb
+``trk_lb_copy_dst``             nb_trk_t               trk,lb
+``trk_mem_rd_valid``            logic                  trk,mem      AXI read into an MSHR buffer
+``mem_trk_rd_ready``            logic                  mem,trk
+``trk_mem_rd``                  nb_mem_req_t           trk,mem
+``mem_trk_rd_done_valid``       logic                  mem,trk      last beat written
+``mem_trk_rd_done_id``          nb_trk_t               mem,trk
+``mem_trk_rd_done_err``         logic                  mem,trk      RRESP error (data poisoned)
+``trk_mem_wr_valid``            logic                  trk,mem      AXI write from any buffer
+``mem_trk_wr_ready``            logic                  mem,trk
+``trk_mem_wr``                  nb_mem_req_t           trk,mem
+``mem_trk_wr_done_valid``       logic                  mem,trk      last W beat sent, buffer free
+``mem_trk_wr_done_id``          nb_trk_t               mem,trk
+``mem_lb_wr_valid``             logic                  mem,lb       R beat into an MSHR buffer
+``lb_mem_wr_ready``             logic                  lb,mem
+``mem_lb_wr``                   nb_lb_wr_t             mem,lb
+``mem_lb_rd_valid``             logic                  mem,lb       buffer read for W
+``lb_mem_rd_ready``             logic                  lb,mem
+``mem_lb_rd``                   nb_lb_rd_t             mem,lb
+``lb_mem_rdata_valid``          logic                  lb,mem
+``lb_mem_rdata``                nb_lb_rdata_t          lb,mem
+``trk_egr_dat_valid``           logic                  trk,egress   DAT from an MSHR buffer
+``egr_trk_dat_ready``           logic                  egress,trk
+``trk_egr_dat_hdr``             nb_dat_hdr_t           trk,egress
+``egr_trk_dat_done_valid``      logic                  egress,trk   last flit sent
+``egr_trk_dat_done_id``         nb_trk_t               egress,trk
+``trk_egr_rsp_valid``           logic                  trk,egress   RSP message
+``egr_trk_rsp_ready``           logic                  egress,trk
+``trk_egr_rsp``                 nb_rsp_msg_t           trk,egress
+``egr_lb_rd_valid``             logic                  egress,lb    buffer read for DAT (MSHR array)
+``lb_egr_rd_ready``             logic                  lb,egress
+``egr_lb_rd``                   nb_lb_rd_t             egress,lb
+``lb_egr_rdata_valid``          logic                  lb,egress
+``lb_egr_rdata``                nb_lb_rdata_t          lb,egress
+==============================  =====================  ===========  ==================================================
+
+Registers and errors
+~~~~~~~~~~~~~~~~~~~~
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``pipe_reg_err_valid_p4``       logic                  pipe,regs    tag or SF error event
+``pipe_reg_err_p4``             nb_err_evt_t           pipe,regs
+``dat_reg_err_valid[B]``        logic                  data,regs    data error event
+``dat_reg_err[B]``              nb_err_evt_t           data,regs
+``mem_reg_err_valid``           logic                  mem,regs     AXI error event
+``mem_reg_err``                 nb_err_evt_t           mem,regs
+``trk_reg_err_valid``           logic                  trk,regs     protocol error event
+``trk_reg_err``                 nb_err_evt_t           trk,regs
+``reg_mem_rd_cap``              logic [5:0]            regs,mem     outstanding read cap (0 means 48)
+``reg_mem_wr_cap``              logic [5:0]            regs,mem     outstanding write cap (0 means 48)
+==============================  =====================  ===========  ==================================================
