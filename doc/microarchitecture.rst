@@ -141,6 +141,70 @@ tracker's buffer: a WriteBack's first pass, or the data pass of an atomic,
 I/O write or back-invalidation with dirty data. Nothing writes a bank outside
 the pipe, so the bank queues see writes and reads in pass order.
 
+Plan fields
+~~~~~~~~~~~
+
+A plan from P4 replaces the tracker's previous plan. Fields not listed as
+conditions act at once.
+
+=======================  =====================================================================
+Field                    What the tracker does
+=======================  =====================================================================
+``repass``               nothing changed in the rows, ask for the same pass again after a retire
+``snoop_targets``        one SNP of ``snoop_op`` to each core in the mask, then count answers
+``snoop_owner``          the single target is the exclusive owner and supplies the data; if it
+                         answers without data, read memory instead
+``mem_read``             AXI read into the buffer
+``bank_read``            P4 queued a bank read into the buffer, wait for ``lb_trk_done``
+``fwd_valid``            copy the line from WBB ``fwd_wbb`` (pinned until the copy is done)
+``send_dat``             when snoops and data are complete, DAT from the buffer with ``grant``
+                         (M instead when ``grant_m_if_dirty`` and the data came dirty),
+                         ``grant_c4``, and poison when ``force_poison``
+``dat_by_hit``           the bank sends the DAT through the egress, nothing to send
+``send_rsp``             when snoops and data are complete, RSP ``rsp_op`` with ``rsp_dirty``
+``wait_compack``         retire only after CompAck
+``mem_write``            when data is complete, AXI write of the buffer
+``mem_write_if_dirty``   the same, only when the snoop data came dirty
+``bank_write``           P4 queued a bank write from the buffer, wait for ``dat_trk_wr_done``
+``data_pass``            when snoops and data are complete, ask for a ``NB_OP_DATA_WRITE`` pass
+``data_pass_if_dirty``   the same, only when the snoop data came dirty, else retire
+``own_llc``, ``own_sf``  the ways this tracker owns until it retires
+=======================  =====================================================================
+
+A SnpShared answered with ``final_shared`` clear makes the tracker run a
+``NB_OP_CLEANUP`` pass for that core (``rec.cleanup_core``) before it retires.
+
+Decisions by flow (baseline, before learning, partitions and bypass):
+
+=====================================  ==========================================================
+Pass                                   Plan and bank operations
+=====================================  ==========================================================
+ReadShared, LLC hit, no owner          ``dat_by_hit``, READ_EGRESS, grant E/M or S, c4, wait CompAck
+ReadShared, miss, no owner             ``mem_read``, ``send_dat`` E or S, wait CompAck
+ReadShared, owner o                    snoop o (SnpShared, owner), ``send_dat`` S,
+                                       ``mem_write_if_dirty``, LLC copy invalidated, wait CompAck
+ReadUnique, owner o                    snoop o (SnpInvalidate, owner), ``send_dat`` E,
+                                       ``grant_m_if_dirty``, wait CompAck
+ReadUnique, sharers or none, LLC hit   snoop sharers, ``bank_read`` (READ_BUF), ``own_llc``,
+                                       ``send_dat`` E or M, LLC copy marked clean, wait CompAck
+ReadUnique, sharers or none, miss      snoop sharers, ``mem_read``, ``send_dat`` E, wait CompAck
+Upgrade, requester in presence         snoop other sharers, ``send_rsp`` UpgradeGrant
+                                       (dirty if the LLC copy was dirty), wait CompAck
+WriteBack, stale                       ``send_rsp`` WbAck
+WriteBack, LLC hit                     WRITE_BUF in place, ``bank_write``, ``send_rsp`` WbAck
+WriteBack, LLC miss                    allocate: victim READ_BUF into the spare when dirty,
+                                       then WRITE_BUF, ``bank_write``, ``own_llc``, WbAck
+EvictNotice                            presence update only, ``send_rsp`` WbAck
+Dirty LLC victim (spare)               ``bank_read``, ``mem_write``
+Back-invalidation (spare)              snoop every holder (SnpInvalidate), ``data_pass_if_dirty``
+Data pass of a back-invalidation       WRITE_BUF in place on an LLC hit, else into an invalid
+                                       way, else ``mem_write``
+Cleanup                                clear the core's presence bit, nothing else
+=====================================  ==========================================================
+
+Every read that inserts a presence bit owns that SF way (``own_sf``) until it
+retires, so the entry cannot be victimized before the fill reaches the L2.
+
 Pipeline
 --------
 
