@@ -94,6 +94,8 @@ is valid. The pipe then broadcasts the outcome (``pipe_all_p1_result``):
 * proceed otherwise, with ``fwd`` set when the tail can forward.
 
 Operations with ``op.repass`` set are already in the CAM and skip the link.
+A linked or squashed operation leaves the pipe at P1, so its spare WBB is
+freed and the arbiter takes back its credits there.
 
 A retiring tracker wakes its successor, which sets its pass request with
 ``in_cam`` set. For a forwarding read the read is linked behind the WBB but
@@ -341,7 +343,13 @@ Signal                          Type                   From, to     Meaning
 ``ing_lb_snp_valid``            logic                  ingress,lb   snoop data beat (any array)
 ``lb_ing_snp_ready``            logic                  lb,ingress
 ``ing_lb_snp``                  nb_lb_wr_t             ingress,lb
+``ing_reg_err_valid``           logic                  ingress,regs protocol error at intake
+``ing_reg_err``                 nb_err_evt_t           ingress,regs
 ==============================  =====================  ===========  ==================================================
+
+The ingress presents a WB or snoop data beat to the line buffer only in a
+cycle in which the matching ready is high, so those two readies must not
+depend on their own valid.
 
 Arbiter and trackers
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,829 @@
+// L2 cache model of one core on the slice's upstream channels
+
+module nb_l2_bfm
+  import nb_pkg::*;
+#(
+  parameter int          CORE     = 0,
+  parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+
+  output logic                    l2_slice_req_valid,
+  input  logic                    slice_l2_req_ready,
+  output nb_req_msg_t             l2_slice_req_msg,
+
+  output logic                    l2_slice_wb_valid,
+  input  logic                    slice_l2_wb_ready,
+  output nb_wb_msg_t              l2_slice_wb_msg,
+
+  output logic                    l2_slice_snprsp_valid,
+  input  logic                    slice_l2_snprsp_ready,
+  output nb_snprsp_msg_t          l2_slice_snprsp_msg,
+
+  output logic                    l2_slice_ack_valid,
+  input  logic                    slice_l2_ack_ready,
+  output nb_ack_msg_t             l2_slice_ack_msg,
+
+  input  logic                    slice_l2_snp_valid,
+  output logic                    l2_slice_snp_ready,
+  input  nb_snp_msg_t             slice_l2_snp_msg,
+
+  input  logic                    slice_l2_rsp_valid,
+  output logic                    l2_slice_rsp_ready,
+  input  nb_rsp_msg_t             slice_l2_rsp_msg,
+
+  input  logic                    slice_l2_dat_valid,
+  output logic                    l2_slice_dat_ready,
+  input  nb_dat_msg_t             slice_l2_dat_msg,
+
+  input  logic                    slice_l2_credit_valid,
+
+  input  logic                    slice_l2_verdict_valid,
+  input  logic [NB_VERDICT_W-1:0] slice_l2_verdict
+);
+
+  localparam int TXNS = 1 << NB_TXN_W;
+  localparam int REQ_CREDITS = 2;
+  localparam int LINE_W = 512;
+
+  typedef logic [LINE_W-1:0] line_data_t;
+
+  typedef enum int {
+    ACC_LOAD,
+    ACC_STORE,
+    ACC_PREFETCH,
+    ACC_ATOMIC
+  } access_e;
+
+  typedef enum int {
+    TXN_FREE,
+    TXN_READ,
+    TXN_WB
+  } txn_kind_e;
+
+  typedef struct {
+    nb_mesi_e        state;
+    line_data_t      data;
+    logic [1:0]      poison;
+    logic            prefetch;
+    logic            demand_hit;
+    logic            c4;
+    longint unsigned used;
+  } line_t;
+
+  typedef struct {
+    txn_kind_e     kind;
+    nb_req_op_e    op;
+    nb_line_addr_t line;
+    access_e       access;
+    nb_addr_t      addr;
+    logic [63:0]   value;
+    nb_amo_op_e    amo_op;
+    logic          amo_dword;
+    logic          sent;
+    int            beats;
+    nb_dat_msg_t   head;
+    line_data_t    data;
+    logic [1:0]    poison;
+    logic          done;
+    logic [63:0]   result;
+    logic          result_poison;
+    logic          error;
+  } txn_t;
+
+  typedef struct {
+    nb_mesi_e   state;
+    line_data_t data;
+    logic [1:0] poison;
+    nb_class_e  cls;
+    logic       dead;
+    nb_wb_op_e  op;
+    int         txn;
+    logic       sent;
+    logic       snooped;
+  } evict_t;
+
+  typedef struct {
+    nb_snp_msg_t     msg;
+    longint unsigned due;
+  } snoop_t;
+
+  typedef struct {
+    nb_ack_msg_t   msg;
+    nb_line_addr_t line;
+  } ack_t;
+
+  // Knobs
+  int unsigned capacity = 64;
+  bit          obey_verdicts = 1'b1;
+  int unsigned snoop_delay_min = 0;
+  int unsigned snoop_delay_max = 0;
+  int unsigned snp_stall_pct = 0;
+  int unsigned rsp_stall_pct = 0;
+  int unsigned dat_stall_pct = 0;
+  int unsigned keep_shared_pct = 75;
+  int unsigned max_outstanding = 8;
+  nb_part_t    partition = '0;
+
+  // State
+  line_t           lines[nb_line_addr_t];
+  evict_t          evbuf[nb_line_addr_t];
+  txn_t            txns[TXNS];
+  int              line_txn[nb_line_addr_t];
+  int              ack_pending[nb_line_addr_t];
+  int              outstanding;
+  int              pending_fills;
+  int              credits;
+  logic [NB_VERDICT_W-1:0] verdict;
+  longint unsigned cycle;
+  longint unsigned use_stamp;
+  int unsigned     epoch;
+  int              dat_open_txn;
+  int              wb_txn_next;
+
+  nb_req_msg_t     req_q[$];
+  nb_wb_msg_t      wb_q[$];
+  nb_snprsp_msg_t  snprsp_q[$];
+  ack_t            ack_q[$];
+  snoop_t          snoop_q[$];
+
+  // Counters for the end-of-test summary
+  int unsigned stat_loads;
+  int unsigned stat_stores;
+  int unsigned stat_hits;
+  int unsigned stat_misses;
+  int unsigned stat_upgrades;
+  int unsigned stat_atomics;
+  int unsigned stat_writebacks;
+  int unsigned stat_notices;
+  int unsigned stat_dead;
+  int unsigned stat_snoops;
+  int unsigned stat_snoop_data;
+  int unsigned stat_verdicts;
+
+  // Helpers
+
+  function automatic void error(input nb_line_addr_t line, input string what);
+    u_sb.sb_error($sformatf("L2 core %0d line 0x%011h", CORE, line), what);
+  endfunction
+
+  function automatic void core_error(input string what);
+    u_sb.sb_error($sformatf("L2 core %0d", CORE), what);
+  endfunction
+
+  function automatic nb_line_addr_t line_of(input nb_addr_t addr);
+    return addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+  endfunction
+
+  function automatic bit in_sample_set(input nb_line_addr_t line);
+    return nb_is_sample_set(nb_llc_set_of(line, LLC_SETS));
+  endfunction
+
+  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
+    if (high <= low) return low;
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic nb_class_e class_of(input line_t entry);
+    if (entry.c4) return NB_CLASS_C4;
+    if (entry.demand_hit) return NB_CLASS_C3;
+    if (entry.prefetch) return NB_CLASS_C0;
+    if (entry.state == NB_MESI_M) return NB_CLASS_C2;
+    return NB_CLASS_C1;
+  endfunction
+
+  function automatic int free_txn();
+    for (int i = 0; i < TXNS; i++) begin
+      int t = (wb_txn_next + i) % TXNS;
+      if (txns[t].kind == TXN_FREE) begin
+        wb_txn_next = (t + 1) % TXNS;
+        return t;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int live_txns();
+    int n = 0;
+    for (int i = 0; i < TXNS; i++) if (txns[i].kind != TXN_FREE) n++;
+    return n;
+  endfunction
+
+  function automatic bit idle();
+    return live_txns() == 0 && evbuf.size() == 0 && req_q.size() == 0 && wb_q.size() == 0 &&
+        snprsp_q.size() == 0 && ack_q.size() == 0 && snoop_q.size() == 0 &&
+        !l2_slice_req_valid && !l2_slice_wb_valid && !l2_slice_snprsp_valid &&
+        !l2_slice_ack_valid;
+  endfunction
+
+  function automatic logic [63:0] word_of(input line_data_t data, input nb_addr_t addr);
+    return data[64*addr[5:3]+:64];
+  endfunction
+
+  // Eviction
+
+  // Sends the line's eviction message and moves it to the eviction buffer.
+  // Returns 0 when no transaction ID is free.
+  function automatic bit evict_now(input nb_line_addr_t line);
+    line_t      entry;
+    evict_t     ev;
+    nb_wb_msg_t flit;
+    int         t;
+    bit         dead;
+    bit         sample;
+
+    if (!lines.exists(line) || line_txn.exists(line) || evbuf.exists(line)) return 1'b1;
+    t = free_txn();
+    if (t < 0) return 1'b0;
+    entry  = lines[line];
+    sample = in_sample_set(line);
+    ev.cls = class_of(entry);
+    dead   = obey_verdicts && !sample && ev.cls != NB_CLASS_C4 &&
+        verdict[4*CORE+int'(ev.cls)];
+
+    if (entry.state == NB_MESI_M) ev.op = NB_WB_WRITE_BACK;
+    else if (ev.cls == NB_CLASS_C4 || dead) ev.op = NB_WB_EVICT_NOTICE;
+    else ev.op = NB_WB_WRITE_BACK;
+
+    ev.state   = entry.state;
+    ev.data    = entry.data;
+    ev.poison  = entry.poison;
+    ev.dead    = dead;
+    ev.txn     = t;
+    ev.sent    = 1'b0;
+    ev.snooped = 1'b0;
+
+    txns[t]      = '{default: '0};
+    txns[t].kind = TXN_WB;
+    txns[t].line = line;
+
+    flit.core  = nb_core_t'(CORE);
+    flit.txn   = nb_txn_t'(t);
+    flit.op    = ev.op;
+    flit.line  = line;
+    flit.dirty = entry.state == NB_MESI_M;
+    flit.cls   = ev.cls;
+    flit.dead  = dead;
+    flit.part  = partition;
+    if (ev.op == NB_WB_EVICT_NOTICE) begin
+      flit.data   = '0;
+      flit.poison = 1'b0;
+      flit.last   = 1'b1;
+      wb_q.push_back(flit);
+      stat_notices++;
+    end else begin
+      flit.data   = entry.data[255:0];
+      flit.poison = entry.poison[0];
+      flit.last   = 1'b0;
+      wb_q.push_back(flit);
+      flit.data   = entry.data[511:256];
+      flit.poison = entry.poison[1];
+      flit.last   = 1'b1;
+      wb_q.push_back(flit);
+      stat_writebacks++;
+    end
+    if (dead) stat_dead++;
+
+    evbuf[line] = ev;
+    lines.delete(line);
+    u_sb.sb_state(CORE, line, NB_MESI_I);
+    return 1'b1;
+  endfunction
+
+  // Least recently used line with no request of its own
+  function automatic bit pick_victim(output nb_line_addr_t victim);
+    longint unsigned oldest = '1;
+    bit found = 1'b0;
+    foreach (lines[l]) begin
+      if (!line_txn.exists(l) && lines[l].used < oldest) begin
+        oldest = lines[l].used;
+        victim = l;
+        found  = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Request issue
+
+  function automatic int start_request(input nb_req_op_e op, input access_e access,
+                                       input nb_addr_t addr, input logic [63:0] value,
+                                       input nb_amo_op_e amo_op, input logic amo_dword,
+                                       input logic [63:0] amo_compare);
+    nb_req_msg_t   msg;
+    nb_line_addr_t line = line_of(addr);
+    int            t = free_txn();
+
+    if (t < 0) return -1;
+    txns[t]           = '{default: '0};
+    txns[t].kind      = TXN_READ;
+    txns[t].op        = op;
+    txns[t].line      = line;
+    txns[t].access    = access;
+    txns[t].addr      = addr;
+    txns[t].value     = value;
+    txns[t].amo_op    = amo_op;
+    txns[t].amo_dword = amo_dword;
+    line_txn[line]    = t;
+    outstanding++;
+    if (op != NB_REQ_UPGRADE && op != NB_REQ_ATOMIC) pending_fills++;
+
+    msg.core        = nb_core_t'(CORE);
+    msg.txn         = nb_txn_t'(t);
+    msg.op          = op;
+    msg.addr        = (op == NB_REQ_ATOMIC) ? addr : {line, 6'd0};
+    msg.part        = partition;
+    msg.amo_op      = (op == NB_REQ_ATOMIC) ? amo_op : NB_AMO_ADD;
+    msg.amo_dword   = (op == NB_REQ_ATOMIC) ? amo_dword : 1'b0;
+    msg.amo_operand = (op == NB_REQ_ATOMIC) ? value : '0;
+    msg.amo_compare = (op == NB_REQ_ATOMIC) ? amo_compare : '0;
+    req_q.push_back(msg);
+
+    if (op == NB_REQ_ATOMIC) begin
+      u_sb.sb_atomic_issue(CORE, t, addr, amo_op, amo_dword, value, amo_compare);
+    end
+    return t;
+  endfunction
+
+  // Finishes a line access on a line this core holds
+  function automatic void apply_access(input nb_line_addr_t line, input access_e access,
+                                       input nb_addr_t addr, input logic [63:0] value,
+                                       output logic [63:0] result, output logic poison);
+    result = '0;
+    poison = 1'b0;
+    lines[line].used = ++use_stamp;
+    case (access)
+      ACC_LOAD: begin
+        result = word_of(lines[line].data, addr);
+        poison = lines[line].poison[addr[5]];
+        u_sb.sb_load(CORE, addr, result, poison);
+      end
+      ACC_STORE: begin
+        if (lines[line].state == NB_MESI_S || lines[line].state == NB_MESI_I) begin
+          error(line, $sformatf("store applied in state %s", lines[line].state.name()));
+        end
+        lines[line].state = NB_MESI_M;
+        lines[line].data[64*addr[5:3]+:64] = value;
+        u_sb.sb_store(CORE, addr, value);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // One load, store or prefetch from the core. Returns when it is done in the L2.
+  task automatic access_line(input access_e access, input nb_addr_t addr,
+                             input logic [63:0] value, output logic [63:0] result,
+                             output logic poison);
+    nb_line_addr_t line = line_of(addr);
+    int unsigned   my_epoch = epoch;
+    int            t;
+
+    result = 'x;
+    poison = 1'b1;
+    if (addr[2:0] != 3'd0) begin
+      error(line, $sformatf("unaligned access 0x%012h from the test", addr));
+      return;
+    end
+    if (access == ACC_LOAD) stat_loads++;
+    if (access == ACC_STORE) stat_stores++;
+
+    forever begin
+      if (epoch != my_epoch) return;
+      if (!rst_n || line_txn.exists(line) || evbuf.exists(line)) begin
+        @(posedge clk);
+        continue;
+      end
+
+      // Hit
+      if (lines.exists(line) && (access != ACC_STORE || lines[line].state != NB_MESI_S)) begin
+        if (access != ACC_PREFETCH) begin
+          lines[line].demand_hit = 1'b1;
+          stat_hits++;
+        end
+        apply_access(line, access, addr, value, result, poison);
+        return;
+      end
+
+      // Miss or upgrade
+      if (outstanding >= int'(max_outstanding)) begin
+        @(posedge clk);
+        continue;
+      end
+      if (lines.exists(line)) begin
+        lines[line].demand_hit = 1'b1;
+        t = start_request(NB_REQ_UPGRADE, access, addr, value, NB_AMO_ADD, 1'b0, '0);
+        if (t >= 0) stat_upgrades++;
+      end else begin
+        if (lines.size() + pending_fills >= int'(capacity)) begin
+          nb_line_addr_t victim;
+          if (!pick_victim(victim) || !evict_now(victim)) @(posedge clk);
+          continue;
+        end
+        t = start_request(access == ACC_STORE ? NB_REQ_READ_UNIQUE : NB_REQ_READ_SHARED,
+                          access, addr, value, NB_AMO_ADD, 1'b0, '0);
+        if (t >= 0) stat_misses++;
+      end
+      if (t < 0) begin
+        @(posedge clk);
+        continue;
+      end
+
+      while (!txns[t].done && epoch == my_epoch) @(posedge clk);
+      if (epoch != my_epoch) return;
+      result = txns[t].result;
+      poison = txns[t].result_poison;
+      txns[t].kind = TXN_FREE;
+      return;
+    end
+  endtask
+
+  task automatic atomic_op(input nb_addr_t addr, input nb_amo_op_e op, input logic dword,
+                           input logic [63:0] operand, input logic [63:0] compare,
+                           output logic [63:0] old_value, output logic err);
+    nb_line_addr_t line = line_of(addr);
+    int unsigned   my_epoch = epoch;
+    int            t;
+
+    old_value = 'x;
+    err = 1'b1;
+    stat_atomics++;
+    forever begin
+      if (epoch != my_epoch) return;
+      if (!rst_n || line_txn.exists(line) || evbuf.exists(line) ||
+          outstanding >= int'(max_outstanding)) begin
+        @(posedge clk);
+        continue;
+      end
+      t = start_request(NB_REQ_ATOMIC, ACC_ATOMIC, addr, operand, op, dword, compare);
+      if (t < 0) begin
+        @(posedge clk);
+        continue;
+      end
+      while (!txns[t].done && epoch == my_epoch) @(posedge clk);
+      if (epoch != my_epoch) return;
+      old_value = txns[t].result;
+      err = txns[t].error;
+      txns[t].kind = TXN_FREE;
+      return;
+    end
+  endtask
+
+  task automatic evict_line(input nb_addr_t addr);
+    nb_line_addr_t line = line_of(addr);
+    int unsigned   my_epoch = epoch;
+    forever begin
+      if (epoch != my_epoch || !lines.exists(line)) return;
+      if (rst_n && !line_txn.exists(line) && evict_now(line)) return;
+      @(posedge clk);
+    end
+  endtask
+
+  // Evicts every line, then waits for every WbAck
+  task automatic flush_all();
+    int unsigned my_epoch = epoch;
+    forever begin
+      nb_line_addr_t todo[$];
+      if (epoch != my_epoch) return;
+      foreach (lines[l]) if (!line_txn.exists(l)) todo.push_back(l);
+      foreach (todo[i]) if (!evict_now(todo[i])) break;
+      if (lines.size() == 0 && evbuf.size() == 0) return;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (rst_n && !idle()) @(posedge clk);
+  endtask
+
+  // Response handling
+
+  function automatic void finish_fill(input int t);
+    nb_line_addr_t line = txns[t].line;
+    line_t         entry;
+    ack_t          ack;
+    logic [63:0]   result;
+    logic          poison;
+
+    if (lines.exists(line)) begin
+      error(line, $sformatf("%s answered with data while the line is still held in %s",
+                            txns[t].op.name(), lines[line].state.name()));
+    end
+    entry.state      = txns[t].head.state;
+    entry.data       = txns[t].data;
+    entry.poison     = txns[t].poison;
+    entry.prefetch   = txns[t].access == ACC_PREFETCH;
+    entry.demand_hit = 1'b0;
+    entry.c4         = txns[t].head.c4;
+    entry.used       = ++use_stamp;
+    lines[line]      = entry;
+    u_sb.sb_fill(CORE, line, entry.state, entry.data, entry.poison);
+
+    ack.msg.core = nb_core_t'(CORE);
+    ack.msg.trk  = txns[t].head.trk;
+    ack.line     = line;
+    ack_q.push_back(ack);
+    ack_pending[line] = ack_pending.exists(line) ? ack_pending[line] + 1 : 1;
+
+    apply_access(line, txns[t].access, txns[t].addr, txns[t].value, result, poison);
+    txns[t].result        = result;
+    txns[t].result_poison = poison;
+    txns[t].done          = 1'b1;
+    line_txn.delete(line);
+    outstanding--;
+    if (txns[t].op != NB_REQ_UPGRADE) pending_fills--;
+  endfunction
+
+  function automatic void take_dat(input nb_dat_msg_t msg);
+    int            t = int'(msg.txn);
+    nb_line_addr_t line = txns[t].line;
+
+    if (int'(msg.core) != CORE) error(line, $sformatf("DAT for core %0d routed here", msg.core));
+    if (txns[t].kind != TXN_READ || !txns[t].sent || txns[t].done) begin
+      error(line, $sformatf("DAT for txn %0d, which has no request outstanding", t));
+      return;
+    end
+    if (dat_open_txn >= 0 && dat_open_txn != t) begin
+      error(line, $sformatf("DAT for txn %0d interleaved with the line of txn %0d", t,
+                            dat_open_txn));
+    end
+
+    if (msg.op == NB_DAT_ATOMIC) begin
+      if (txns[t].op != NB_REQ_ATOMIC) begin
+        error(line, $sformatf("atomic DAT for a %s", txns[t].op.name()));
+        return;
+      end
+      if (!msg.last) error(line, "atomic DAT without last");
+      if (msg.state != NB_MESI_I) error(line, $sformatf("atomic DAT state %s", msg.state.name()));
+      if (!txns[t].amo_dword && msg.data[63:32] != '0) begin
+        error(line, "32-bit atomic result not zero-extended");
+      end
+      txns[t].result        = msg.data[63:0];
+      txns[t].result_poison = msg.poison;
+      txns[t].error         = 1'b0;
+      txns[t].done          = 1'b1;
+      line_txn.delete(line);
+      outstanding--;
+      u_sb.sb_atomic_done(CORE, t, msg.data[63:0], msg.poison, 1'b0);
+      return;
+    end
+
+    if (txns[t].op == NB_REQ_ATOMIC) begin
+      error(line, "line DAT for an atomic");
+      return;
+    end
+    if (txns[t].beats == 0) begin
+      if (msg.last) error(line, "DAT beat 0 with last set");
+      if (msg.state == NB_MESI_I) error(line, "DAT granted state I");
+      if (txns[t].op != NB_REQ_READ_SHARED && msg.state == NB_MESI_S) begin
+        error(line, $sformatf("%s granted S", txns[t].op.name()));
+      end
+      txns[t].head        = msg;
+      txns[t].data[255:0] = msg.data;
+      txns[t].poison[0]   = msg.poison;
+      txns[t].beats       = 1;
+      dat_open_txn        = t;
+      return;
+    end
+
+    if (!msg.last) error(line, "DAT beat 1 without last");
+    if (msg.trk != txns[t].head.trk || msg.state != txns[t].head.state ||
+        msg.c4 != txns[t].head.c4 || msg.op != txns[t].head.op) begin
+      error(line, "DAT header differs between beats");
+    end
+    txns[t].data[511:256] = msg.data;
+    txns[t].poison[1]     = msg.poison;
+    txns[t].beats         = 2;
+    dat_open_txn          = -1;
+    finish_fill(t);
+  endfunction
+
+  function automatic void take_rsp(input nb_rsp_msg_t msg);
+    int            t = int'(msg.txn);
+    nb_line_addr_t line = txns[t].line;
+    ack_t          ack;
+    logic [63:0]   result;
+    logic          poison;
+
+    if (int'(msg.core) != CORE) error(line, $sformatf("RSP for core %0d routed here", msg.core));
+    case (msg.op)
+      NB_RSP_WB_ACK: begin
+        if (txns[t].kind != TXN_WB) begin
+          error(line, $sformatf("WbAck for txn %0d, which has no eviction outstanding", t));
+          return;
+        end
+        if (msg.trk != '0) error(line, $sformatf("WbAck with trk %0d", msg.trk));
+        if (!evbuf.exists(line) || !evbuf[line].sent) begin
+          error(line, "WbAck before the whole eviction message was accepted");
+        end
+        evbuf.delete(line);
+        txns[t].kind = TXN_FREE;
+      end
+      NB_RSP_UPGRADE_GRANT: begin
+        if (txns[t].kind != TXN_READ || txns[t].op != NB_REQ_UPGRADE || !txns[t].sent ||
+            txns[t].done) begin
+          error(line, $sformatf("UpgradeGrant for txn %0d, which has no Upgrade outstanding", t));
+          return;
+        end
+        if (!lines.exists(line) || lines[line].state != NB_MESI_S) begin
+          error(line, "UpgradeGrant after the shared copy was invalidated");
+          return;
+        end
+        lines[line].state = NB_MESI_E;
+        u_sb.sb_upgrade(CORE, line);
+        ack.msg.core = nb_core_t'(CORE);
+        ack.msg.trk  = msg.trk;
+        ack.line     = line;
+        ack_q.push_back(ack);
+        ack_pending[line] = ack_pending.exists(line) ? ack_pending[line] + 1 : 1;
+        apply_access(line, txns[t].access, txns[t].addr, txns[t].value, result, poison);
+        txns[t].result = result;
+        txns[t].done   = 1'b1;
+        line_txn.delete(line);
+        outstanding--;
+      end
+      NB_RSP_ERROR: begin
+        if (txns[t].kind != TXN_READ || txns[t].op != NB_REQ_ATOMIC || !txns[t].sent ||
+            txns[t].done) begin
+          error(line, $sformatf("error response for txn %0d, which has no atomic outstanding", t));
+          return;
+        end
+        txns[t].error = 1'b1;
+        txns[t].done  = 1'b1;
+        line_txn.delete(line);
+        outstanding--;
+        u_sb.sb_atomic_done(CORE, t, '0, 1'b0, 1'b1);
+      end
+      default: error(line, $sformatf("RSP with opcode %0d", msg.op));
+    endcase
+  endfunction
+
+  // Snoops are checked when they arrive and answered after their delay
+  function automatic void take_snoop(input nb_snp_msg_t msg);
+    snoop_t entry;
+    if (int'(msg.core) != CORE) error(msg.line, $sformatf("SNP for core %0d routed here", msg.core));
+    if (ack_pending.exists(msg.line)) begin
+      error(msg.line, "snoop before this core's CompAck for the line was accepted");
+    end
+    if (line_txn.exists(msg.line) && txns[line_txn[msg.line]].beats != 0) begin
+      error(msg.line, "snoop between the two DAT beats of this core's fill");
+    end
+    stat_snoops++;
+    entry.msg = msg;
+    entry.due = cycle + pick(snoop_delay_min, snoop_delay_max);
+    snoop_q.push_back(entry);
+  endfunction
+
+  function automatic void answer_snoop(input nb_snp_msg_t msg);
+    nb_snprsp_msg_t flit;
+    nb_line_addr_t  line = msg.line;
+    line_data_t     data = '0;
+    logic [1:0]     poison = '0;
+    bit             keep;
+
+    flit.core         = nb_core_t'(CORE);
+    flit.trk          = msg.trk;
+    flit.final_shared = 1'b0;
+    flit.has_data     = 1'b0;
+    flit.dirty        = 1'b0;
+
+    if (lines.exists(line)) begin
+      nb_mesi_e state = lines[line].state;
+      if (state == NB_MESI_S) begin
+        if (msg.op == NB_SNP_SHARED) flit.final_shared = 1'b1;
+      end else begin
+        keep = msg.op == NB_SNP_SHARED && pick(0, 99) < keep_shared_pct;
+        flit.has_data     = 1'b1;
+        flit.dirty        = state == NB_MESI_M;
+        flit.final_shared = keep;
+        data              = lines[line].data;
+        poison            = lines[line].poison;
+      end
+      if (flit.final_shared) begin
+        if (state != NB_MESI_S) begin
+          lines[line].state = NB_MESI_S;
+          u_sb.sb_state(CORE, line, NB_MESI_S);
+        end
+      end else begin
+        lines.delete(line);
+        u_sb.sb_state(CORE, line, NB_MESI_I);
+      end
+    end else if (evbuf.exists(line) && !evbuf[line].snooped) begin
+      if (evbuf[line].state != NB_MESI_S) begin
+        flit.has_data = 1'b1;
+        flit.dirty    = evbuf[line].state == NB_MESI_M;
+        data          = evbuf[line].data;
+        poison        = evbuf[line].poison;
+      end
+      evbuf[line].snooped = 1'b1;
+    end
+
+    if (flit.has_data) begin
+      stat_snoop_data++;
+      flit.data   = data[255:0];
+      flit.poison = poison[0];
+      flit.last   = 1'b0;
+      snprsp_q.push_back(flit);
+      flit.data   = data[511:256];
+      flit.poison = poison[1];
+    end else begin
+      flit.data   = '0;
+      flit.poison = 1'b0;
+    end
+    flit.last = 1'b1;
+    snprsp_q.push_back(flit);
+  endfunction
+
+  // Channel drivers and receivers
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l2_slice_req_valid    <= 1'b0;
+      l2_slice_wb_valid     <= 1'b0;
+      l2_slice_snprsp_valid <= 1'b0;
+      l2_slice_ack_valid    <= 1'b0;
+      l2_slice_snp_ready    <= 1'b0;
+      l2_slice_rsp_ready    <= 1'b0;
+      l2_slice_dat_ready    <= 1'b0;
+      l2_slice_req_msg      <= '0;
+      l2_slice_wb_msg       <= '0;
+      l2_slice_snprsp_msg   <= '0;
+      l2_slice_ack_msg      <= '0;
+      if (lines.size() != 0 || live_txns() != 0 || evbuf.size() != 0 || req_q.size() != 0 ||
+          wb_q.size() != 0) begin
+        epoch++;
+      end
+      lines.delete();
+      evbuf.delete();
+      line_txn.delete();
+      ack_pending.delete();
+      foreach (txns[i]) txns[i] = '{default: '0};
+      req_q.delete();
+      wb_q.delete();
+      snprsp_q.delete();
+      ack_q.delete();
+      snoop_q.delete();
+      outstanding    = 0;
+      pending_fills  = 0;
+      credits        = REQ_CREDITS;
+      verdict        = '0;
+      dat_open_txn   = -1;
+    end else begin
+      cycle++;
+
+      // Outgoing handshakes from the previous cycle
+      if (l2_slice_req_valid && slice_l2_req_ready) begin
+        int t = int'(req_q[0].txn);
+        txns[t].sent = 1'b1;
+        void'(req_q.pop_front());
+        credits--;
+      end
+      if (l2_slice_wb_valid && slice_l2_wb_ready) begin
+        nb_wb_msg_t flit = wb_q.pop_front();
+        if (flit.last && evbuf.exists(flit.line)) evbuf[flit.line].sent = 1'b1;
+      end
+      if (l2_slice_snprsp_valid && slice_l2_snprsp_ready) void'(snprsp_q.pop_front());
+      if (l2_slice_ack_valid && slice_l2_ack_ready) begin
+        ack_t ack = ack_q.pop_front();
+        if (--ack_pending[ack.line] == 0) ack_pending.delete(ack.line);
+      end
+
+      // Incoming
+      if (slice_l2_credit_valid) begin
+        credits++;
+        if (credits > REQ_CREDITS) begin
+          core_error("REQ credit returned with no request in the slice");
+          credits = REQ_CREDITS;
+        end
+      end
+      if (slice_l2_verdict_valid) begin
+        verdict = slice_l2_verdict;
+        stat_verdicts++;
+      end
+      if (slice_l2_snp_valid && l2_slice_snp_ready) take_snoop(slice_l2_snp_msg);
+      if (slice_l2_rsp_valid && l2_slice_rsp_ready) take_rsp(slice_l2_rsp_msg);
+      if (slice_l2_dat_valid && l2_slice_dat_ready) take_dat(slice_l2_dat_msg);
+
+      // Snoop answers in arrival order
+      while (snoop_q.size() != 0 && snoop_q[0].due <= cycle) begin
+        snoop_t entry = snoop_q.pop_front();
+        answer_snoop(entry.msg);
+      end
+
+      // Present the next flits
+      l2_slice_req_valid <= req_q.size() != 0 && credits > 0;
+      if (req_q.size() != 0) l2_slice_req_msg <= req_q[0];
+      l2_slice_wb_valid <= wb_q.size() != 0;
+      if (wb_q.size() != 0) l2_slice_wb_msg <= wb_q[0];
+      l2_slice_snprsp_valid <= snprsp_q.size() != 0;
+      if (snprsp_q.size() != 0) l2_slice_snprsp_msg <= snprsp_q[0];
+      l2_slice_ack_valid <= ack_q.size() != 0;
+      if (ack_q.size() != 0) l2_slice_ack_msg <= ack_q[0].msg;
+
+      l2_slice_snp_ready <= pick(0, 99) >= snp_stall_pct;
+      l2_slice_rsp_ready <= pick(0, 99) >= rsp_stall_pct;
+      l2_slice_dat_ready <= pick(0, 99) >= dat_stall_pct;
+    end
+  end
+
+endmodule
