@@ -221,10 +221,12 @@ P4      decision table, plan, row images, bank operations, errors and events
 P5      write of both rows with fresh check bits
 ======  ==========================================================================
 
-The tag and SF RAMs are single-port, so the arbiter never issues to a bank
-whose port is written in the next cycle (an operation issued four cycles
-earlier to that bank). A P1 operation whose LLC or SF set matches any
-operation in P2 to P5 is squashed.
+The tag and SF RAMs are single-port. The row address of the P0 operation
+reaches the RAM in P0 and the row comes out in P1, while P5 drives its write
+in its own cycle. The pipe therefore flags each bank that P5 writes in the
+current cycle (``pipe_arb_port_busy``) and the arbiter issues nothing to it.
+A P1 operation whose LLC or SF set matches any operation in P2 to P5 is
+squashed.
 
 Readiness for P0 is registered. The arbiter keeps credits per bank for the
 egress hit FIFO (one line per operation that may hit) and the bank queue (two
@@ -313,6 +315,7 @@ Signal                          Type                   From, to     Meaning
 ``pipe_all_p1_valid``           logic                  pipe,all     P1 holds an operation
 ``pipe_all_p1_result``          nb_p1_result_t         pipe,all     its outcome
 ``pipe_all_init_done``          logic                  pipe,all     row initialization walk finished
+``pipe_arb_port_busy[B]``       logic                  pipe,arb     P5 writes the bank's rows this cycle
 ``pipe_arb_credit_valid_p4``    logic                  pipe,arb     unused credits return
 ``pipe_arb_credit_bank_p4``     nb_bank_t              pipe,arb
 ``pipe_arb_credit_egress_p4``   logic                  pipe,arb     one egress line

@@ -2,3 +2,9 @@
 // Each waiver names its reason.
 // Decode helpers take a whole line address and use only their field.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_pkg.sv"
+// Package constants are shared; each unit uses a subset.
+lint_off -rule UNUSEDPARAM -file "*/nb_pkg.sv"
+// Broadcast P1 result: the ingress reads only the outcome, source and core.
+lint_off -rule UNUSEDSIGNAL -file "*/nb_ingress.sv" -match "*pipe_all_p1_result*"
+// Broadcast P1 result: the arbiter reads only the outcome and the operation.
+lint_off -rule UNUSEDSIGNAL -file "*/nb_issue_arb.sv" -match "*pipe_all_p1_result*"

@@ -135,4 +135,301 @@ module nb_llc_slice
   output logic slice_irq
 );
 
+  // Egress hit FIFO lines per bank and bank-queue slots, shared by the
+  // arbiter's credits and the units that hold the storage
+  localparam int unsigned EgrLines = 4;
+  localparam int unsigned BqDepth = 8;
+
+  logic rst_sync_n;
+
+  // Ingress, arbiter and pipe
+  logic          ing_arb_req_valid[NB_CORES];
+  nb_req_msg_t   ing_arb_req_msg  [NB_CORES];
+  logic          arb_ing_issue_p0;
+  nb_core_t      arb_ing_issue_core_p0;
+  logic          arb_pipe_valid_p0;
+  nb_pipe_op_t   arb_pipe_op_p0;
+  logic          pipe_all_p1_valid;
+  nb_p1_result_t pipe_all_p1_result;
+  logic          pipe_all_init_done;
+  logic          pipe_arb_port_busy[NB_BANKS];
+  logic          pipe_arb_credit_valid_p4;
+  nb_bank_t      pipe_arb_credit_bank_p4;
+  logic          pipe_arb_credit_egress_p4;
+  logic [1:0]    pipe_arb_credit_bankq_p4;
+  logic          egr_arb_hit_credit_ret[NB_BANKS];
+  logic          dat_arb_credit_ret    [NB_BANKS];
+
+  // Ingress, trackers and line buffer
+  logic           trk_ing_wbb_avail;
+  nb_trk_t        trk_ing_wbb_id;
+  logic           ing_trk_wbb_alloc;
+  nb_trk_rec_t    ing_trk_wbb_rec;
+  logic           ing_trk_wbb_ready;
+  nb_trk_t        ing_trk_wbb_ready_id;
+  logic           ing_trk_snp_answer_valid;
+  nb_snp_answer_t ing_trk_snp_answer;
+  logic           ing_trk_ack_valid;
+  nb_ack_msg_t    ing_trk_ack;
+  logic           ing_lb_wb_valid;
+  logic           lb_ing_wb_ready;
+  nb_lb_wr_t      ing_lb_wb;
+  logic           ing_lb_snp_valid;
+  logic           lb_ing_snp_ready;
+  nb_lb_wr_t      ing_lb_snp;
+  logic           ing_reg_err_valid;
+  nb_err_evt_t    ing_reg_err;
+
+  // Arbiter and trackers
+  logic         trk_arb_pass_req [NB_TRACKERS];
+  nb_trk_pass_t trk_arb_pass     [NB_TRACKERS];
+  logic         arb_trk_pass_grant_p0;
+  nb_trk_t      arb_trk_pass_id_p0;
+  logic         trk_arb_mshr_free[NB_MSHRS];
+  logic [6:0]   trk_arb_mshr_free_cnt;
+  logic         trk_arb_core_busy[NB_CORES];
+  logic         trk_arb_spare_avail;
+  nb_trk_t      trk_arb_spare_id;
+  logic         arb_trk_alloc_p0;
+  nb_trk_t      arb_trk_alloc_id_p0;
+  nb_trk_rec_t  arb_trk_alloc_rec_p0;
+  logic         arb_trk_spare_take_p0;
+  nb_trk_t      arb_trk_spare_id_p0;
+
+  // Pipe and trackers
+  logic         pipe_trk_cam_valid_p1;
+  nb_line_addr_t pipe_trk_cam_line_p1;
+  nb_trk_t      pipe_trk_cam_id_p1;
+  logic         trk_pipe_cam_hit_p1;
+  nb_trk_t      trk_pipe_cam_tail_p1;
+  logic         trk_pipe_cam_fwd_p1;
+  nb_trk_t      pipe_trk_rec_id;
+  nb_trk_rec_t  trk_pipe_rec;
+  nb_trk_own_t  trk_pipe_own[NB_TRACKERS];
+  logic         pipe_trk_upd_valid_p4;
+  nb_trk_t      pipe_trk_upd_id_p4;
+  nb_trk_plan_t pipe_trk_upd_plan_p4;
+  logic         pipe_trk_alloc_valid_p4;
+  nb_trk_t      pipe_trk_alloc_id_p4;
+  nb_trk_rec_t  pipe_trk_alloc_rec_p4;
+  nb_trk_plan_t pipe_trk_alloc_plan_p4;
+  logic         pipe_trk_spare_free_p4;
+  nb_trk_t      pipe_trk_spare_free_id_p4;
+
+  // Data movement
+  logic         pipe_dat_req_valid_p4[2];
+  nb_bank_req_t pipe_dat_req_p4      [2];
+  logic         dat_egr_valid        [NB_BANKS];
+  nb_dat_msg_t  dat_egr_msg          [NB_BANKS];
+  logic         dat_lb_fill_valid    [NB_BANKS];
+  nb_lb_wr_t    dat_lb_fill          [NB_BANKS];
+  logic         lb_dat_fill_room     [NB_BANKS];
+  logic         dat_lb_rd_valid      [NB_BANKS];
+  logic         lb_dat_rd_ready      [NB_BANKS];
+  nb_lb_rd_t    dat_lb_rd            [NB_BANKS];
+  logic         lb_dat_rdata_valid   [NB_BANKS];
+  nb_lb_rdata_t lb_dat_rdata         [NB_BANKS];
+  logic         dat_trk_wr_done_valid[NB_BANKS];
+  nb_trk_t      dat_trk_wr_done_id   [NB_BANKS];
+  logic         lb_trk_done_valid    [3];
+  nb_lb_done_t  lb_trk_done          [3];
+  logic         trk_lb_copy_valid;
+  logic         lb_trk_copy_ready;
+  nb_trk_t      trk_lb_copy_src;
+  nb_trk_t      trk_lb_copy_dst;
+  logic         trk_mem_rd_valid;
+  logic         mem_trk_rd_ready;
+  nb_mem_req_t  trk_mem_rd;
+  logic         mem_trk_rd_done_valid;
+  nb_trk_t      mem_trk_rd_done_id;
+  logic         mem_trk_rd_done_err;
+  logic         trk_mem_wr_valid;
+  logic         mem_trk_wr_ready;
+  nb_mem_req_t  trk_mem_wr;
+  logic         mem_trk_wr_done_valid;
+  nb_trk_t      mem_trk_wr_done_id;
+  logic         mem_lb_wr_valid;
+  logic         lb_mem_wr_ready;
+  nb_lb_wr_t    mem_lb_wr;
+  logic         mem_lb_rd_valid;
+  logic         lb_mem_rd_ready;
+  nb_lb_rd_t    mem_lb_rd;
+  logic         lb_mem_rdata_valid;
+  nb_lb_rdata_t lb_mem_rdata;
+  logic         trk_egr_dat_valid;
+  logic         egr_trk_dat_ready;
+  nb_dat_hdr_t  trk_egr_dat_hdr;
+  logic         egr_trk_dat_done_valid;
+  nb_trk_t      egr_trk_dat_done_id;
+  logic         trk_egr_rsp_valid;
+  logic         egr_trk_rsp_ready;
+  nb_rsp_msg_t  trk_egr_rsp;
+  logic         egr_lb_rd_valid;
+  logic         lb_egr_rd_ready;
+  nb_lb_rd_t    egr_lb_rd;
+  logic         lb_egr_rdata_valid;
+  nb_lb_rdata_t lb_egr_rdata;
+
+  // Registers and errors
+  logic        pipe_reg_err_valid_p4;
+  nb_err_evt_t pipe_reg_err_p4;
+  logic        dat_reg_err_valid[NB_BANKS];
+  nb_err_evt_t dat_reg_err      [NB_BANKS];
+  logic        mem_reg_err_valid;
+  nb_err_evt_t mem_reg_err;
+  logic        trk_reg_err_valid;
+  nb_err_evt_t trk_reg_err;
+  logic [5:0]  reg_mem_rd_cap;
+  logic [5:0]  reg_mem_wr_cap;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  nb_rst_sync u_rst_sync (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rst_sync_n(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ingress and arbiter
+  // ---------------------------------------------------------------------------
+
+  nb_ingress u_ingress (
+    .clk                     (clk),
+    .rst_n                   (rst_sync_n),
+    .pipe_all_init_done      (pipe_all_init_done),
+    .l2_slice_req_valid      (l2_slice_req_valid),
+    .slice_l2_req_ready      (slice_l2_req_ready),
+    .l2_slice_req_msg        (l2_slice_req_msg),
+    .l2_slice_wb_valid       (l2_slice_wb_valid),
+    .slice_l2_wb_ready       (slice_l2_wb_ready),
+    .l2_slice_wb_msg         (l2_slice_wb_msg),
+    .l2_slice_snprsp_valid   (l2_slice_snprsp_valid),
+    .slice_l2_snprsp_ready   (slice_l2_snprsp_ready),
+    .l2_slice_snprsp_msg     (l2_slice_snprsp_msg),
+    .l2_slice_ack_valid      (l2_slice_ack_valid),
+    .slice_l2_ack_ready      (slice_l2_ack_ready),
+    .l2_slice_ack_msg        (l2_slice_ack_msg),
+    .slice_l2_credit_valid   (slice_l2_credit_valid),
+    .slice_l2_credit_core    (slice_l2_credit_core),
+    .ing_arb_req_valid       (ing_arb_req_valid),
+    .ing_arb_req_msg         (ing_arb_req_msg),
+    .arb_ing_issue_p0        (arb_ing_issue_p0),
+    .arb_ing_issue_core_p0   (arb_ing_issue_core_p0),
+    .pipe_all_p1_valid       (pipe_all_p1_valid),
+    .pipe_all_p1_result      (pipe_all_p1_result),
+    .trk_ing_wbb_avail       (trk_ing_wbb_avail),
+    .trk_ing_wbb_id          (trk_ing_wbb_id),
+    .ing_trk_wbb_alloc       (ing_trk_wbb_alloc),
+    .ing_trk_wbb_rec         (ing_trk_wbb_rec),
+    .ing_trk_wbb_ready       (ing_trk_wbb_ready),
+    .ing_trk_wbb_ready_id    (ing_trk_wbb_ready_id),
+    .ing_trk_snp_answer_valid(ing_trk_snp_answer_valid),
+    .ing_trk_snp_answer      (ing_trk_snp_answer),
+    .ing_trk_ack_valid       (ing_trk_ack_valid),
+    .ing_trk_ack             (ing_trk_ack),
+    .ing_lb_wb_valid         (ing_lb_wb_valid),
+    .lb_ing_wb_ready         (lb_ing_wb_ready),
+    .ing_lb_wb               (ing_lb_wb),
+    .ing_lb_snp_valid        (ing_lb_snp_valid),
+    .lb_ing_snp_ready        (lb_ing_snp_ready),
+    .ing_lb_snp              (ing_lb_snp),
+    .ing_reg_err_valid       (ing_reg_err_valid),
+    .ing_reg_err             (ing_reg_err)
+  );
+
+  nb_issue_arb #(
+    .EGR_LINES(EgrLines),
+    .BQ_DEPTH (BqDepth)
+  ) u_arb (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .pipe_all_init_done       (pipe_all_init_done),
+    .ing_arb_req_valid        (ing_arb_req_valid),
+    .ing_arb_req_msg          (ing_arb_req_msg),
+    .arb_ing_issue_p0         (arb_ing_issue_p0),
+    .arb_ing_issue_core_p0    (arb_ing_issue_core_p0),
+    .trk_arb_pass_req         (trk_arb_pass_req),
+    .trk_arb_pass             (trk_arb_pass),
+    .arb_trk_pass_grant_p0    (arb_trk_pass_grant_p0),
+    .arb_trk_pass_id_p0       (arb_trk_pass_id_p0),
+    .trk_arb_mshr_free        (trk_arb_mshr_free),
+    .trk_arb_mshr_free_cnt    (trk_arb_mshr_free_cnt),
+    .trk_arb_core_busy        (trk_arb_core_busy),
+    .trk_arb_spare_avail      (trk_arb_spare_avail),
+    .trk_arb_spare_id         (trk_arb_spare_id),
+    .arb_trk_alloc_p0         (arb_trk_alloc_p0),
+    .arb_trk_alloc_id_p0      (arb_trk_alloc_id_p0),
+    .arb_trk_alloc_rec_p0     (arb_trk_alloc_rec_p0),
+    .arb_trk_spare_take_p0    (arb_trk_spare_take_p0),
+    .arb_trk_spare_id_p0      (arb_trk_spare_id_p0),
+    .arb_pipe_valid_p0        (arb_pipe_valid_p0),
+    .arb_pipe_op_p0           (arb_pipe_op_p0),
+    .pipe_arb_port_busy       (pipe_arb_port_busy),
+    .pipe_all_p1_valid        (pipe_all_p1_valid),
+    .pipe_all_p1_result       (pipe_all_p1_result),
+    .pipe_arb_credit_valid_p4 (pipe_arb_credit_valid_p4),
+    .pipe_arb_credit_bank_p4  (pipe_arb_credit_bank_p4),
+    .pipe_arb_credit_egress_p4(pipe_arb_credit_egress_p4),
+    .pipe_arb_credit_bankq_p4 (pipe_arb_credit_bankq_p4),
+    .egr_arb_hit_credit_ret   (egr_arb_hit_credit_ret),
+    .dat_arb_credit_ret       (dat_arb_credit_ret)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  nb_regs #(
+    .LLC_SETS(LLC_SETS)
+  ) u_regs (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .apb_slice_psel       (apb_slice_psel),
+    .apb_slice_penable    (apb_slice_penable),
+    .apb_slice_pwrite     (apb_slice_pwrite),
+    .apb_slice_paddr      (apb_slice_paddr),
+    .apb_slice_pwdata     (apb_slice_pwdata),
+    .apb_slice_pstrb      (apb_slice_pstrb),
+    .slice_apb_prdata     (slice_apb_prdata),
+    .slice_apb_pready     (slice_apb_pready),
+    .slice_apb_pslverr    (slice_apb_pslverr),
+    .slice_irq            (slice_irq),
+    .pipe_all_init_done   (pipe_all_init_done),
+    .pipe_reg_err_valid_p4(pipe_reg_err_valid_p4),
+    .pipe_reg_err_p4      (pipe_reg_err_p4),
+    .dat_reg_err_valid    (dat_reg_err_valid),
+    .dat_reg_err          (dat_reg_err),
+    .mem_reg_err_valid    (mem_reg_err_valid),
+    .mem_reg_err          (mem_reg_err),
+    .trk_reg_err_valid    (trk_reg_err_valid),
+    .trk_reg_err          (trk_reg_err),
+    .ing_reg_err_valid    (ing_reg_err_valid),
+    .ing_reg_err          (ing_reg_err),
+    .reg_mem_rd_cap       (reg_mem_rd_cap),
+    .reg_mem_wr_cap       (reg_mem_wr_cap)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Ports of units that are not built yet are held idle
+  // ---------------------------------------------------------------------------
+
+  assign slice_l2_verdict_valid = 1'b0;
+  assign slice_l2_verdict       = '0;
+
+  assign slice_io_awready = 1'b0;
+  assign slice_io_wready  = 1'b0;
+  assign slice_io_bvalid  = 1'b0;
+  assign slice_io_bid     = '0;
+  assign slice_io_bresp   = '0;
+  assign slice_io_arready = 1'b0;
+  assign slice_io_rvalid  = 1'b0;
+  assign slice_io_rid     = '0;
+  assign slice_io_rdata   = '0;
+  assign slice_io_rresp   = '0;
+  assign slice_io_rlast   = 1'b0;
+  assign slice_io_ruser   = 1'b0;
+
 endmodule

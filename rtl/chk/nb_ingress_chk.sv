@@ -1,0 +1,55 @@
+// Assertions for nb_ingress
+
+module nb_ingress_chk
+  import nb_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        pipe_all_init_done,
+  input logic        l2_slice_req_valid,
+  input logic        slice_l2_req_ready,
+  input logic        l2_slice_wb_valid,
+  input logic        slice_l2_wb_ready,
+  input nb_wb_msg_t  l2_slice_wb_msg,
+  input logic        ing_lb_wb_valid,
+  input logic        lb_ing_wb_ready,
+  input logic        ing_lb_snp_valid,
+  input logic        lb_ing_snp_ready,
+  input logic        ing_trk_wbb_alloc,
+  input logic        trk_ing_wbb_avail,
+  input logic        slice_l2_snprsp_ready,
+  input logic        slice_l2_ack_ready,
+  input logic        req_overflow,
+  input logic [1:0]  req_count_q   [NB_CORES],
+  input logic        req_inflight_q[NB_CORES]
+);
+
+  // Nothing is taken before the initialization walk ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !pipe_all_init_done |-> !slice_l2_req_ready && !slice_l2_wb_ready &&
+                            !slice_l2_snprsp_ready && !slice_l2_ack_ready);
+
+  // Line-buffer beats are offered only with ready, so nothing is lost
+  assert property (@(posedge clk) disable iff (!rst_n) ing_lb_wb_valid |-> lb_ing_wb_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_lb_snp_valid |-> lb_ing_snp_ready);
+
+  // A WBB is taken only while more than the reserve is free
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_wbb_alloc |-> trk_ing_wbb_avail);
+
+  // A REQ beyond the core's credits is an L2 fault
+  assert property (@(posedge clk) disable iff (!rst_n) !req_overflow)
+  else $error("nb_ingress: REQ without a credit");
+
+  for (genvar core = 0; core < NB_CORES; core++) begin : g_core
+    assert property (@(posedge clk) disable iff (!rst_n) req_count_q[core] <= 2'd2);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_inflight_q[core] |-> (req_count_q[core] != 2'd0));
+  end
+
+  // Upstream WB flits are held by the L2 until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    l2_slice_wb_valid && !slice_l2_wb_ready |=> l2_slice_wb_valid && $stable(l2_slice_wb_msg));
+
+endmodule
+
+bind nb_ingress nb_ingress_chk u_chk (.*);

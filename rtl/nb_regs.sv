@@ -1,0 +1,417 @@
+// APB register block: identification, status, interrupts, error log, caps
+//
+// Every access completes in its first access phase. Error events from the
+// units are counted per kind, the first one since the last clear is kept with
+// its location, and each kind raises its interrupt status bit. Registers of
+// features that have no hardware behind them yet read as their reset value.
+
+module nb_regs
+  import nb_pkg::*;
+#(
+  parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // APB
+  input  logic                     apb_slice_psel,
+  input  logic                     apb_slice_penable,
+  input  logic                     apb_slice_pwrite,
+  input  logic [NB_APB_ADDR_W-1:0] apb_slice_paddr,
+  input  logic [31:0]              apb_slice_pwdata,
+  input  logic [3:0]               apb_slice_pstrb,
+  output logic [31:0]              slice_apb_prdata,
+  output logic                     slice_apb_pready,
+  output logic                     slice_apb_pslverr,
+
+  output logic slice_irq,
+
+  // Status
+  input  logic pipe_all_init_done,
+
+  // Error events
+  input  logic        pipe_reg_err_valid_p4,
+  input  nb_err_evt_t pipe_reg_err_p4,
+  input  logic        dat_reg_err_valid[NB_BANKS],
+  input  nb_err_evt_t dat_reg_err      [NB_BANKS],
+  input  logic        mem_reg_err_valid,
+  input  nb_err_evt_t mem_reg_err,
+  input  logic        trk_reg_err_valid,
+  input  nb_err_evt_t trk_reg_err,
+  input  logic        ing_reg_err_valid,
+  input  nb_err_evt_t ing_reg_err,
+
+  // Configuration
+  output logic [5:0] reg_mem_rd_cap,
+  output logic [5:0] reg_mem_wr_cap
+);
+
+  // Register offsets
+  localparam logic [NB_APB_ADDR_W-1:0] AddrId = 12'h000;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrVersion = 12'h004;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrConfig0 = 12'h008;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrConfig1 = 12'h00C;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrStatus = 12'h010;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrIrqStatus = 12'h014;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrIrqEnable = 12'h018;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrLearnCtrl = 12'h100;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrFirst = 12'h200;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrLast = 12'h224;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrCtrl = 12'h230;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrInfo = 12'h234;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrAddrLo = 12'h238;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrErrAddrHi = 12'h23C;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMemCaps = 12'h300;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMshrCaps = 12'h304;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrScrubCtrl = 12'h308;
+
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintStartLo = 12'h404;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintStartHi = 12'h408;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintEndLo = 12'h40C;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintEndHi = 12'h410;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintSetway = 12'h414;
+
+  localparam logic [31:0] IdValue = 32'h4E42_4C43;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned ErrKinds = 10;
+  localparam int unsigned IrqBits = 11;
+  localparam int unsigned Sources = NB_BANKS + 4;
+
+  // ---------------------------------------------------------------------------
+  // APB access
+  // ---------------------------------------------------------------------------
+
+  logic                     access;
+  logic                     write_access;
+  logic                     read_access;
+  logic [NB_APB_ADDR_W-1:0] addr;
+  logic [31:0]              byte_mask;
+
+  assign access       = apb_slice_psel && apb_slice_penable;
+  assign write_access = access && apb_slice_pwrite;
+  assign read_access  = access && !apb_slice_pwrite;
+  assign addr         = apb_slice_paddr;
+
+  for (genvar byte_index = 0; byte_index < 4; byte_index++) begin : g_mask
+    assign byte_mask[8*byte_index+:8] = {8{apb_slice_pstrb[byte_index]}};
+  end
+
+  assign slice_apb_pready = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Error events
+  // ---------------------------------------------------------------------------
+
+  logic        source_valid[Sources];
+  nb_err_evt_t source_event[Sources];
+
+  for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_bank_source
+    assign source_valid[bank] = dat_reg_err_valid[bank];
+    assign source_event[bank] = dat_reg_err[bank];
+  end
+  assign source_valid[NB_BANKS]     = pipe_reg_err_valid_p4;
+  assign source_event[NB_BANKS]     = pipe_reg_err_p4;
+  assign source_valid[NB_BANKS + 1] = mem_reg_err_valid;
+  assign source_event[NB_BANKS + 1] = mem_reg_err;
+  assign source_valid[NB_BANKS + 2] = trk_reg_err_valid;
+  assign source_event[NB_BANKS + 2] = trk_reg_err;
+  assign source_valid[NB_BANKS + 3] = ing_reg_err_valid;
+  assign source_event[NB_BANKS + 3] = ing_reg_err;
+
+  // Events per kind this cycle
+  logic [3:0] kind_hits[ErrKinds];
+
+  always_comb begin
+    for (int kind = 0; kind < ErrKinds; kind++) begin
+      kind_hits[kind] = '0;
+      for (int source = 0; source < Sources; source++) begin
+        if (source_valid[source] && (source_event[source].kind == nb_err_kind_e'(kind))) begin
+          kind_hits[kind] = kind_hits[kind] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // First event of the cycle in source order
+  logic        any_event;
+  nb_err_evt_t first_event;
+
+  always_comb begin
+    any_event   = 1'b0;
+    first_event = '0;
+    for (int source = Sources - 1; source >= 0; source--) begin
+      if (source_valid[source]) begin
+        any_event   = 1'b1;
+        first_event = source_event[source];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic [31:0]        err_count_q[ErrKinds];
+  logic               first_valid_q;
+  nb_err_evt_t        first_event_q;
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_enable_q;
+  logic [IrqBits-1:0] irq_set;
+  logic [31:0]        learn_ctrl_q;
+  logic [31:0]        mshr_caps_q;
+  logic [31:0]        scrub_ctrl_q;
+  logic [5:0]         read_cap_q;
+  logic [5:0]         write_cap_q;
+  logic               err_clear_first;
+  logic               err_clear_counts;
+
+  assign err_clear_first  = write_access && (addr == AddrErrCtrl) &&
+                            apb_slice_pstrb[0] && apb_slice_pwdata[0];
+  assign err_clear_counts = write_access && (addr == AddrErrCtrl) &&
+                            apb_slice_pstrb[0] && apb_slice_pwdata[1];
+
+  // Counters
+  for (genvar kind = 0; kind < ErrKinds; kind++) begin : g_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        err_count_q[kind] <= '0;
+      end else if (err_clear_counts) begin
+        err_count_q[kind] <= '0;
+      end else if (kind_hits[kind] != '0) begin
+        err_count_q[kind] <= err_count_q[kind] + 32'(kind_hits[kind]);
+      end
+    end
+  end
+
+  // First-error record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_valid_q <= 1'b0;
+      first_event_q <= '0;
+    end else if (err_clear_first) begin
+      first_valid_q <= 1'b0;
+      first_event_q <= '0;
+    end else if (any_event && !first_valid_q) begin
+      first_valid_q <= 1'b1;
+      first_event_q <= first_event;
+    end
+  end
+
+  // Interrupt events
+  always_comb begin
+    irq_set     = '0;
+    irq_set[0]  = kind_hits[NB_ERR_DATA_UE] != '0;
+    irq_set[1]  = kind_hits[NB_ERR_TAG_UE] != '0;
+    irq_set[2]  = kind_hits[NB_ERR_SF_UE] != '0;
+    irq_set[3]  = kind_hits[NB_ERR_AXI_READ] != '0;
+    irq_set[4]  = kind_hits[NB_ERR_AXI_WRITE] != '0;
+    irq_set[5]  = kind_hits[NB_ERR_PROTOCOL] != '0;
+    irq_set[6]  = kind_hits[NB_ERR_IO] != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      if (write_access && (addr == AddrIrqStatus)) begin
+        irq_status_q <= (irq_status_q & ~(apb_slice_pwdata[IrqBits-1:0] &
+                                          byte_mask[IrqBits-1:0])) | irq_set;
+      end else begin
+        irq_status_q <= irq_status_q | irq_set;
+      end
+      if (write_access && (addr == AddrIrqEnable)) begin
+        irq_enable_q <= (irq_enable_q & ~byte_mask[IrqBits-1:0]) |
+                        (apb_slice_pwdata[IrqBits-1:0] & byte_mask[IrqBits-1:0]);
+      end
+    end
+  end
+
+  assign slice_irq = |(irq_status_q & irq_enable_q);
+
+  // Clamp helpers
+  function automatic logic [5:0] clamp_cap(logic [5:0] value, logic [5:0] high);
+    if (value == '0) return 6'd1;
+    if (value > high) return high;
+    return value;
+  endfunction
+
+  function automatic logic [3:0] clamp_static_n(logic [3:0] value);
+    return (value > 4'd8) ? 4'd8 : value;
+  endfunction
+
+  // Control registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_ctrl_q <= 32'h0000_0030;
+      read_cap_q   <= 6'd48;
+      write_cap_q  <= 6'd48;
+      mshr_caps_q  <= 32'h0000_0408;
+      scrub_ctrl_q <= 32'h0400_0000;
+    end else if (write_access) begin
+      if ((addr == AddrLearnCtrl) && apb_slice_pstrb[0]) begin
+        learn_ctrl_q[0]   <= apb_slice_pwdata[0];
+        learn_ctrl_q[7:4] <= clamp_static_n(apb_slice_pwdata[7:4]);
+      end
+      if (addr == AddrMemCaps) begin
+        if (apb_slice_pstrb[0]) read_cap_q <= clamp_cap(apb_slice_pwdata[5:0], 6'd48);
+        if (apb_slice_pstrb[1]) write_cap_q <= clamp_cap(apb_slice_pwdata[13:8], 6'd48);
+      end
+      if (addr == AddrMshrCaps) begin
+        if (apb_slice_pstrb[0]) mshr_caps_q[5:0] <= clamp_cap(apb_slice_pwdata[5:0], 6'd32);
+        if (apb_slice_pstrb[1]) mshr_caps_q[13:8] <= clamp_cap(apb_slice_pwdata[13:8], 6'd32);
+      end
+      if (addr == AddrScrubCtrl) begin
+        if (apb_slice_pstrb[0]) scrub_ctrl_q[0] <= apb_slice_pwdata[0];
+        if (apb_slice_pstrb[3:2] != '0) begin
+          scrub_ctrl_q[31:16] <= (apb_slice_pwdata[31:16] < 16'd16) ? 16'd16 :
+                                 apb_slice_pwdata[31:16];
+        end
+      end
+    end
+  end
+
+  // Partition masks and limits, and maintenance operands
+  logic [15:0] part_mask_q [NB_PARTS];
+  logic [15:0] part_limit_q[NB_PARTS];
+  logic [31:0] maint_start_lo_q;
+  logic [15:0] maint_start_hi_q;
+  logic [31:0] maint_end_lo_q;
+  logic [15:0] maint_end_hi_q;
+  logic [31:0] maint_setway_q;
+
+  for (genvar part = 0; part < NB_PARTS; part++) begin : g_part
+    logic mask_write;
+    logic limit_write;
+    assign mask_write  = write_access && (addr == 12'h500 + 12'(16 * part));
+    assign limit_write = write_access && (addr == 12'h504 + 12'(16 * part));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_mask_q[part]  <= 16'hFFFF;
+        part_limit_q[part] <= 16'hFFFF;
+      end else begin
+        if (mask_write) begin
+          part_mask_q[part] <= (part_mask_q[part] & ~byte_mask[15:0]) |
+                               (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+        end
+        if (limit_write) begin
+          part_limit_q[part] <= (part_limit_q[part] & ~byte_mask[15:0]) |
+                                (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_start_lo_q <= '0;
+      maint_start_hi_q <= '0;
+      maint_end_lo_q   <= '0;
+      maint_end_hi_q   <= '0;
+      maint_setway_q   <= '0;
+    end else if (write_access) begin
+      if (addr == AddrMaintStartLo) begin
+        maint_start_lo_q <= ((maint_start_lo_q & ~byte_mask) | (apb_slice_pwdata & byte_mask)) &
+                            32'hFFFF_FFC0;
+      end
+      if (addr == AddrMaintStartHi) begin
+        maint_start_hi_q <= (maint_start_hi_q & ~byte_mask[15:0]) |
+                            (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+      end
+      if (addr == AddrMaintEndLo) begin
+        maint_end_lo_q <= ((maint_end_lo_q & ~byte_mask) | (apb_slice_pwdata & byte_mask)) &
+                          32'hFFFF_FFC0;
+      end
+      if (addr == AddrMaintEndHi) begin
+        maint_end_hi_q <= (maint_end_hi_q & ~byte_mask[15:0]) |
+                          (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+      end
+      if (addr == AddrMaintSetway) begin
+        maint_setway_q <= ((maint_setway_q & ~byte_mask) | (apb_slice_pwdata & byte_mask)) &
+                          32'h000F_07FF;
+      end
+    end
+  end
+
+  assign reg_mem_rd_cap = read_cap_q;
+  assign reg_mem_wr_cap = write_cap_q;
+
+  function automatic logic kind_has_addr(nb_err_kind_e kind);
+    return !((kind == NB_ERR_TAG_CE) || (kind == NB_ERR_TAG_UE) || (kind == NB_ERR_SF_CE) ||
+             (kind == NB_ERR_SF_UE));
+  endfunction
+
+  function automatic logic reserved_mapped(logic [NB_APB_ADDR_W-1:0] offset);
+    if (offset[1:0] != 2'd0) return 1'b0;
+    if ((offset >= 12'h104) && (offset <= 12'h110)) return 1'b1;
+    if ((offset >= 12'h140) && (offset <= 12'h18C)) return 1'b1;
+    if ((offset >= 12'h240) && (offset <= 12'h248)) return 1'b1;
+    if (offset == 12'h400) return 1'b1;
+    if ((offset[11:8] == 4'h5) && (offset[3:0] == 4'h8)) return 1'b1;
+    if ((offset[11:8] == 4'h6) && (offset[3:0] != 4'hC)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Read mux
+  // ---------------------------------------------------------------------------
+
+  logic [31:0] read_data;
+  logic        read_hit;
+  logic [31:0] status_word;
+  logic [47:6] first_addr;
+
+  assign status_word = {31'd0, pipe_all_init_done};
+  assign first_addr  = first_event_q.line;
+
+  always_comb begin
+    read_hit  = 1'b1;
+    read_data = '0;
+    case (addr)
+      AddrId:        read_data = IdValue;
+      AddrVersion:   read_data = VersionValue;
+      AddrConfig0:   read_data = {8'(NB_SF_WAYS), 8'(NB_LLC_WAYS), 16'(LLC_SETS)};
+      AddrConfig1:   read_data = {8'(NB_WBBS), 8'(NB_MSHRS), 16'(2 * LLC_SETS)};
+      AddrStatus:    read_data = status_word;
+      AddrIrqStatus: read_data = 32'(irq_status_q);
+      AddrIrqEnable: read_data = 32'(irq_enable_q);
+      AddrLearnCtrl: read_data = learn_ctrl_q;
+      AddrErrInfo: begin
+        read_data[3:0]   = first_event_q.kind;
+        read_data[7:4]   = first_event_q.way;
+        read_data[9:8]   = first_event_q.bank;
+        read_data[19:10] = first_event_q.row;
+        read_data[30]    = first_valid_q && kind_has_addr(first_event_q.kind);
+        read_data[31]    = first_valid_q;
+      end
+      AddrErrAddrLo: read_data = {first_addr[31:6], 6'd0};
+      AddrErrAddrHi: read_data = {16'd0, first_addr[47:32]};
+      AddrMemCaps:   read_data = {18'd0, write_cap_q, 2'd0, read_cap_q};
+      AddrMshrCaps:  read_data = mshr_caps_q;
+      AddrScrubCtrl: read_data = scrub_ctrl_q;
+      AddrErrCtrl:   read_data = '0;
+      AddrMaintStartLo: read_data = maint_start_lo_q;
+      AddrMaintStartHi: read_data = {16'd0, maint_start_hi_q};
+      AddrMaintEndLo:   read_data = maint_end_lo_q;
+      AddrMaintEndHi:   read_data = {16'd0, maint_end_hi_q};
+      AddrMaintSetway:  read_data = maint_setway_q;
+      default: begin
+        if ((addr >= AddrErrFirst) && (addr <= AddrErrLast) && (addr[1:0] == 2'd0)) begin
+          read_data = err_count_q[addr[5:2]];
+        end else if ((addr[11:8] == 4'h5) && (addr[3:0] == 4'h0)) begin
+          read_data = {16'd0, part_mask_q[addr[7:4]]};
+        end else if ((addr[11:8] == 4'h5) && (addr[3:0] == 4'h4)) begin
+          read_data = {16'd0, part_limit_q[addr[7:4]]};
+        end else begin
+          // Mapped registers of blocks that are not built yet read as zero
+          read_hit = reserved_mapped(addr);
+        end
+      end
+    endcase
+  end
+
+  assign slice_apb_prdata  = (read_access && read_hit) ? read_data : '0;
+  assign slice_apb_pslverr = access && !read_hit;
+
+endmodule
