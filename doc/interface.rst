@@ -669,8 +669,8 @@ Conventions shared by all messages:
 
 * ``core`` is the L2 that sends the message (L2 to slice) or receives it
   (slice to L2).
-* ``txn`` is the L2's own 6-bit transaction ID. The slice echoes it and never
-  interprets it. An L2 may reuse a ``txn`` once the transaction is complete.
+* ``txn`` is the L2's own 6-bit transaction ID. The slice echoes it and does
+  not interpret it. An L2 may reuse a ``txn`` once the transaction is complete.
 * ``trk`` is a slice tracker ID, 0 to 79. IDs 0 to 47 are MSHRs and 48 to 79
   are WBBs. The L2 only copies it back.
 * ``data`` is one 32-byte beat. Byte i of the beat is ``data[8i+7:8i]``, and
@@ -822,7 +822,8 @@ are equal on both flits of a WriteBack, and the slice takes them from beat 0.
    * - ``dirty``
      - [266]
      - 1
-     - WriteBack: the data is newer than memory. Ignored on an EvictNotice.
+     - Set on a WriteBack whose data is newer than memory. Ignored on an
+       EvictNotice.
    * - ``cls``
      - [265:263]
      - 3
@@ -981,8 +982,8 @@ RSP (``nb_rsp_msg_t``, 20 bits, slice to L2, one flit)
    * - ``dirty``
      - [0]
      - 1
-     - UpgradeGrant only: the line is newer than memory, so the L2 takes it
-       in M. Zero otherwise.
+     - Set on an UpgradeGrant when the line is newer than memory, so the L2
+       takes it in M. Zero otherwise.
 
 .. list-table:: ``nb_rsp_op_e``
    :header-rows: 1
@@ -1082,11 +1083,11 @@ for ready. Ready may rise before valid or after it.
        low otherwise.
    * - WB
      - The slice may hold ``slice_l2_wb_ready`` low, for example while fewer
-       than five WBBs are free. It never makes WB acceptance wait for an L2
+       than five WBBs are free. WB acceptance does not wait for any L2
        action other than SNPRSP and ACK transfers.
    * - SNPRSP, ACK
-     - The slice may hold ready low for a bounded time, but acceptance never
-       waits for any L2 action.
+     - The slice may hold ready low for a bounded time, but acceptance does
+       not wait for any L2 action.
    * - SNP, RSP, DAT
      - The L2 may hold ready low. It must accept them whatever its own
        requests are waiting for (see `L2 obligations`_).
@@ -1096,7 +1097,7 @@ for ready. Ready may rise before valid or after it.
 A REQ sent without a credit is accepted, dropped and counted as a protocol
 error. It gets no answer and returns no credit.
 
-The slice keeps two request entries per core, so one core's requests never
+The slice keeps two request entries per core, so one core's requests do not
 block another's at the REQ port. Core requests enter the tag pipeline round
 robin over the cores that have a request ready to issue. The order in which
 requests of different cores are served is otherwise free.
@@ -1195,7 +1196,7 @@ testbench obey them, and the slice is specified only for L2s that do.
    A line whose LLC set is a sample set is always evicted as live, whatever
    the verdict. C4 is never dead.
 8. An L2 sets a line's class to C4 when it receives it with ``c4`` set. It
-   never silently drops a line: every eviction sends a WB message.
+   never silently drops a line, so every eviction sends a WB message.
 9. An L2 is reset whenever the slice is.
 
 Coherence state
@@ -1282,8 +1283,7 @@ and the formal proofs check them.
 
 1. Every L2 that holds a line is in the line's presence vector, or a
    back-invalidation of the line is in progress. Presence may list a core that
-   does not hold the line (its data may still be on the way), never the
-   reverse.
+   does not hold the line, for example while its data is still on the way.
 2. At most one operation per line is in progress. Others wait and take effect
    in arrival order.
 3. When X is set, presence has exactly one bit set and the LLC copy, if there
@@ -1322,36 +1322,36 @@ Reads
      - memory
      - DAT E
      - {c}, X
-     -
-     -
+     - no change
+     - no change
    * - No others
      - hit, clean
      - LLC
      - DAT E, ``c4``
      - {c}, X
      - RRPV 0, C4
-     -
+     - no change
    * - No others
      - hit, dirty
      - LLC
      - DAT M, ``c4``
      - {c}, X
      - RRPV 0, C4, clean
-     -
+     - no change
    * - Others, X clear
      - miss
      - memory
      - DAT S
      - add c
-     -
-     -
+     - no change
+     - no change
    * - Others, X clear
      - hit
      - LLC
      - DAT S, ``c4``
      - add c
      - RRPV 0, C4
-     -
+     - no change
    * - Owner o
      - any
      - SnpShared to o, o's data (memory if o answers without data)
@@ -1376,43 +1376,43 @@ Reads
      - memory
      - DAT E
      - {c}, X
-     -
-     -
+     - no change
+     - no change
    * - No others
      - hit, clean
      - LLC
      - DAT E, ``c4``
      - {c}, X
      - RRPV 0, C4
-     -
+     - no change
    * - No others
      - hit, dirty
      - LLC
      - DAT M, ``c4``
      - {c}, X
      - RRPV 0, C4, clean
-     -
+     - no change
    * - Others, X clear
      - miss
      - SnpInvalidate to every other, memory
      - DAT E after every answer
      - {c}, X
-     -
-     -
+     - no change
+     - no change
    * - Others, X clear
      - hit
      - SnpInvalidate to every other, LLC
      - DAT E (clean) or M (dirty), ``c4``, after every answer
      - {c}, X
      - RRPV 0, C4, clean
-     -
+     - no change
    * - Owner o
      - any
      - SnpInvalidate to o, o's data (memory if o answers without data)
      - DAT E (clean data) or M (dirty data) after the answer
      - {c}, X
      - unchanged
-     -
+     - no change
 
 .. list-table:: Upgrade from core c
    :header-rows: 1
@@ -1431,27 +1431,29 @@ Reads
      - RSP UpgradeGrant, ``dirty`` = LLC copy dirty
      - {c}, X
      - clean
-     -
+     - no change
    * - c in presence, others
      - any
      - SnpInvalidate to every other
      - RSP UpgradeGrant after every answer, ``dirty`` as above
      - {c}, X
      - clean
-     -
+     - no change
    * - c not in presence
      - any
      - handled exactly as a ReadUnique from c
      - DAT E or M
      - {c}, X
      - as ReadUnique
-     -
+     - no change
 
 The "LLC after" entries apply to the hit way. A read that takes effect on a
 line with no SF entry also allocates one (see `Snoop filter entries`_).
 
 A few points about the read tables:
 
+* Every DAT answer and every UpgradeGrant in these tables needs a CompAck,
+  and the line stays blocked until it arrives.
 * A DAT for a read without snoops can go as soon as its data is there. A DAT
   or UpgradeGrant that follows snoops waits for every answer.
 * When an owner answers a SnpShared with ``final_shared`` clear, it was
@@ -1518,8 +1520,8 @@ Dirty data is placed as follows.
      - Memory, and the LLC copy, if any, is invalidated
 
 Back-invalidation answers are not evictions. They do not touch the learning
-counters or the per-class statistics, and sample sets treat them the same
-way.
+counters, and sample sets treat them like other sets. An allocation they make
+counts in ``NB_CLASS_ALLOCS(2)`` like any other allocation.
 
 WriteBack and EvictNotice
 -------------------------
@@ -1639,7 +1641,7 @@ The vector on ``slice_l2_verdict`` changes only in the cycle of a pulse and
 holds its value between pulses. Bits of other cores keep their values. The
 vector is zero after reset (every class live), and no pulse follows reset.
 The pulse comes at most 8 cycles after the WbAck of the eviction that caused
-it is sent on RSP.
+it is first presented on RSP (``slice_l2_rsp_valid`` high).
 
 Bit 4c + k of the vector is set when class k of core c is dead, for k = 0 to
 3. C4 is never dead and has no bit. Class k is dead when
@@ -1718,29 +1720,1218 @@ as clear in a sample set. p is the message's ``part``.
      - yes
      - Dropped
 
-Other sources of LLC data follow the same victim choice:
+Other sources of LLC data use the same victim choice.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 72
+   :widths: 28 24 48
 
    * - Source
-     - LLC action
+     - LLC hit
+     - LLC miss
    * - Atomic result
-     - Hit: written in place, dirty set, class and RRPV unchanged. Miss:
-       allocated with the REQ's partition, class C3, RRPV 2, dirty. Without a
-       candidate it goes to memory.
+     - Written in place, dirty set, class and RRPV unchanged
+     - Allocated with the REQ's partition, class C3, RRPV 2, dirty. Without
+       a candidate it goes to memory.
    * - I/O write with stash hint
-     - Hit: written in place, dirty set, class C4, RRPV 0. Miss: allocated
-       with the AWUSER partition, class C4, RRPV 0, dirty. Without a
-       candidate it goes to memory.
+     - Written in place, dirty set, class C4, RRPV 0
+     - Allocated with the AWUSER partition, class C4, RRPV 0, dirty. Without
+       a candidate it goes to memory.
    * - I/O write without stash hint
-     - Hit: written in place, dirty set, class and RRPV unchanged. Miss:
-       memory.
+     - Written in place, dirty set, class and RRPV unchanged
+     - Written to memory
    * - Back-invalidation dirty data
-     - See `Back-invalidation`_.
+     - See `Back-invalidation`_
+     - See `Back-invalidation`_
 
 While a full flush runs, no dirty data stays in the LLC. A dirty WriteBack,
 dirty back-invalidation data, an atomic result and an I/O write are written to
 memory, and the LLC copy of the line, if any, is invalidated. Clean messages
 follow the tables above, so a clean line can still allocate.
+
+Partitions
+==========
+
+Every line in the LLC carries one of 16 partition IDs. The ID comes with the
+data that allocates the line: ``part`` of a WriteBack, of the REQ of an atomic
+or of the REQ that caused a back-invalidation, and ``AWUSER[4:1]`` of a stash.
+Each partition has three registers (see `Partition registers`_):
+
+* a 16-bit way mask, bit w set when the partition may allocate into way w
+* an occupancy limit in lines
+* a read-only live occupancy, the number of valid LLC lines of the partition
+
+Masks and limits act only on the victim choice. Hits, updates in place, dead
+hints and maintenance ignore them. A partition whose mask is zero does not
+allocate.
+
+The occupancy of p goes up by one when a line of p is allocated into an
+invalid way or replaces a line of another partition, whose occupancy goes down
+by one. It goes down by one whenever a valid line of p is invalidated, with
+one exception. A tag double-bit error invalidates the way without a decrement,
+because the partition ID is unreadable. Such a count stays high until a
+reclaim walk of that partition or a full flush recounts it. After either, the
+occupancy equals the number of valid lines of the partition.
+
+Two allocations cannot both take the last line under a limit. The occupancy
+test and update happen at the point where each allocation takes effect, one
+operation at a time.
+
+Changing masks and limits
+-------------------------
+
+A register write applies to every allocation that takes effect after the APB
+access completes. At the ports this means that a request accepted after the
+APB write completes obeys the new values, and one accepted before may obey
+either.
+
+A write that clears any bit of a mask, or lowers a limit, also starts a
+reclaim walk. The walk visits every LLC set from 0 up and every way from 0 to
+15. For every valid line of a partition whose reclaim was pending when the
+walk started, it cleans and invalidates the line (dirty data to memory) when
+the way is outside the partition's mask, or when the partition's occupancy is
+above its limit. Ways that belong to an operation in progress are visited
+again later. A write that triggers a reclaim while a walk runs makes another
+walk follow the current one.
+
+``NB_STATUS.RECLAIM_BUSY`` is set from the triggering write until the last
+pending walk is done. ``NB_STATUS.RECLAIM_DONE`` and the reclaim interrupt are
+set when a walk finishes with nothing pending and every memory write it caused
+has its B response. From then on every line of the reclaimed partitions lies
+inside its mask, and the occupancy is at or below its limit.
+
+Atomics
+=======
+
+An atomic is a REQ with ``op`` = ``NB_REQ_ATOMIC``. It works on the naturally
+aligned 32-bit (``amo_dword`` = 0) or 64-bit (``amo_dword`` = 1) word at
+``addr``, little-endian, with the operations of ``nb_amo_op_e``. It is done in
+the slice, not in an L2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - What happens
+   * - Check
+     - An address that is not a multiple of the size gets RSP
+       ``NB_RSP_ERROR`` and has no other effect (no log, no snoop). A
+       reserved ``amo_op`` gets RSP ``NB_RSP_ERROR`` and is logged as a
+       protocol error.
+   * - Snoops
+     - SnpInvalidate to every core in presence, the requester included
+   * - SF
+     - The entry is freed
+   * - Old line
+     - The owner's data if it answers with data, else the LLC copy on a hit,
+       else memory
+   * - Result
+     - After every answer, the ALU writes the new value into the line
+   * - Answer
+     - One DAT flit, ``op`` ``NB_DAT_ATOMIC``, ``state`` I, ``c4`` 0,
+       ``last`` 1, the old value in ``data[63:0]`` (zero-extended for 32
+       bits). No CompAck.
+   * - Placement
+     - By the atomic row of the allocation and bypass tables, and the flush
+       rule
+
+When the beat that holds the word is poisoned (as read, or by a damaged
+mark), the DAT flit has ``poison`` set, the ALU does not change the line, and
+the line is placed as read with its poison.
+
+For example, a 32-bit ``NB_AMO_ADD`` at address 0x1000_0044 with operand 5 on
+a line whose bytes 0x44 to 0x47 hold 0xFFFF_FFFE stores 0x0000_0003 there and
+returns ``data[63:0]`` = 0x0000_0000_FFFF_FFFE.
+
+Memory port
+===========
+
+The AXI4 master reads and writes whole lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Value
+   * - Burst
+     - One line per burst: ``len`` 1, ``size`` 5, INCR, address line aligned,
+       ``cache`` 4'b0011, ``prot`` 3'b000. Write strobes all ones.
+   * - ARID
+     - The MSHR number, 0 to 47. Each MSHR has at most one read outstanding.
+   * - AWID
+     - The index of the write-pending table entry, 0 to 47
+   * - Outstanding reads
+     - ARs accepted and not yet answered with their last R beat, at most
+       ``NB_MEM_CAPS.READ_CAP`` (reset 48)
+   * - Outstanding writes
+     - AWs accepted and not yet answered with B, at most
+       ``NB_MEM_CAPS.WRITE_CAP`` (reset 48)
+   * - Same line
+     - An AR or AW for a line whose write is outstanding (AW accepted, B not
+       yet received) waits for that B. So at most one write per line is
+       outstanding, and no read overtakes a write of its line.
+   * - Write order
+     - Writes of one line are issued in the line's coherence order
+   * - W beats
+     - Sent in the order of their AWs, two per burst, ``wlast`` on the second.
+       A burst's W beats may go before, with or after its AW.
+   * - Responses
+     - R and B may return in any order across IDs, and R beats of different
+       IDs may interleave
+   * - Poison
+     - ``wuser`` is the poison of each W beat. ``ruser`` set, or ``rresp``
+       other than OKAY, poisons that R beat.
+   * - ``rready``, ``bready``
+     - May be low for a bounded time, never waiting for an AR, AW or W
+       transfer
+
+An ``rresp`` other than OKAY counts one AXI read error per beat. A ``bresp``
+other than OKAY counts one AXI write error. The written data is then lost,
+and the slice does not retry. Both raise their interrupt status bit.
+
+A tracker may free its data buffer once its last W beat is sent, because the
+write-pending table keeps the ordering from then on. Memory itself is assumed
+to return the last written data for a line read after that write's B.
+
+I/O port
+========
+
+The AXI4 slave takes coherent reads and writes from I/O masters. Every access
+is split into line operations, and each line operation uses one MSHR, within
+``NB_MSHR_CAPS.IO_CAP``.
+
+Bursts
+------
+
+Only INCR bursts with ``size`` 0 to 5 are served. The first beat's address is
+``addr``. Beat i (i >= 1) has address (``addr`` rounded down to a multiple of
+2^size) + i x 2^size. A beat covers the 32-byte window that contains its
+address, and byte j of the data bus is byte j of that window. A write beat
+writes the bytes of its window whose ``wstrb`` bits are set. Consecutive
+beats that fall into one 64-byte line form one line operation, and the line
+operations of a burst take effect in beat order. A burst that crosses a 4 KiB
+boundary is handled as addressed.
+
+A WRAP or FIXED burst, the reserved burst type or a ``size`` above 5 is an
+I/O error. For a write, every W beat is accepted and discarded and B carries
+SLVERR. For a read, ``len`` + 1 beats of zero data return with SLVERR,
+``ruser`` 0. The I/O error count and interrupt status bit are set, and
+nothing else happens.
+
+The slave accepts W beats only for bursts whose AW it has accepted. It may
+hold any ready low.
+
+Writes
+------
+
+A write line operation invalidates every L2 copy and then places the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - What happens
+   * - Snoops
+     - SnpInvalidate to every core in presence. The SF entry is freed.
+   * - Merge
+     - When the burst does not write all 64 bytes of the line, the other
+       bytes come from the owner's data if it answered with data, else the LLC
+       copy on a hit, else a memory read
+   * - Poison
+     - A beat whose 32 bytes are all written carries no poison. A partly
+       written beat keeps the old beat's poison, and so does a beat not
+       written at all.
+   * - Placement
+     - By the I/O rows of the allocation and bypass tables, and the flush
+       rule. ``AWUSER[0]`` is the stash hint and ``AWUSER[4:1]`` the
+       partition.
+
+B (OKAY) is sent once every line operation of the burst has every snoop
+answer and its data in place, in the LLC or handed to the memory port. Writes
+with one AWID become visible in order. A line operation of a later burst with
+the same AWID takes effect only after the earlier burst's line operations have
+every snoop answer and their data in place, and B responses for one ID come in
+AW order. The order between different AWIDs is free.
+
+A stash therefore lands as a C4 line at RRPV 0, and the next core read of the
+line hits, while every old holder has been invalidated.
+
+Reads
+-----
+
+An I/O read is a coherent read-once that does not allocate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - SF state
+     - Snoops and data
+     - SF after
+     - LLC after
+     - Memory
+   * - Owner o
+     - SnpShared to o, o's data (memory if none)
+     - X clear, o kept unless it answered ``final_shared`` clear
+     - Copy invalidated
+     - o's data if dirty
+   * - Otherwise
+     - LLC copy on a hit, else memory
+     - unchanged
+     - unchanged (no RRPV or class change)
+     - none
+
+Each R beat returns the whole 32-byte window of its address, with ``ruser``
+the poison of that beat and ``rresp`` OKAY. R beats of one burst are
+consecutive and do not interleave with another burst. Bursts with one ARID
+return in AR order, and the order across ARIDs is free.
+
+There is no order between the read and write channels. A read whose AR is
+accepted after the B of a write to the same bytes returns the written data.
+Each line operation is atomic for its line, so a core or I/O read sees all or
+none of the bytes that one write line operation writes.
+
+Maintenance
+===========
+
+Software starts one maintenance command at a time by writing
+``NB_MAINT_CMD``. Range commands use ``NB_MAINT_START_*`` and
+``NB_MAINT_END_*`` (line addresses, both inclusive). Set/way commands use
+``NB_MAINT_SETWAY``. A command written while ``NB_STATUS.MAINT_BUSY`` or
+``NB_STATUS.FLUSH_BUSY`` is set, or with a reserved opcode, or with a set
+index not below ``LLC_SETS``, is rejected. It then only sets
+``NB_STATUS.MAINT_REJECTED``, which stays set until the next accepted command.
+A range whose end is below its start completes at once without any operation.
+
+Range commands are coherent and act on every line address in the range. The
+hash outside the slice sends most addresses to other slices, so software
+issues a range to every slice, and here the other slices' lines simply miss.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Command, line state
+     - Snoops
+     - Data
+     - SF and LLC after
+   * - Clean, owner o
+     - SnpShared to o
+     - o's dirty data to memory
+     - X clear, o kept unless it answered ``final_shared`` clear. The LLC
+       copy is invalidated when o's data was dirty.
+   * - Clean, no owner
+     - none
+     - A dirty LLC copy is written to memory
+     - LLC copy marked clean
+   * - Clean-invalidate
+     - SnpInvalidate to every core in presence
+     - Dirty data (owner's or LLC copy) to memory
+     - SF entry freed, LLC copy invalidated
+   * - Set/way clean
+     - none (LLC only)
+     - A dirty line is written to memory
+     - Line marked clean. SF untouched.
+   * - Set/way clean-invalidate
+     - none (LLC only)
+     - A dirty line is written to memory
+     - Way invalidated. SF untouched.
+
+A set/way command on a way that belongs to an operation in progress waits for
+it. A command ends when every line operation has taken effect and every memory
+write it caused has its B response. Then ``NB_STATUS.MAINT_DONE`` and its
+interrupt status bit are set. ``MAINT_DONE`` is cleared when the next command
+is accepted.
+
+A reclaim walk and a command share one engine. A command accepted while a
+walk runs starts after it, and a walk triggered while a command runs starts
+after the command. ``MAINT_BUSY`` reads 1 from the command's acceptance.
+
+Full flush
+----------
+
+A full flush cleans and invalidates the whole slice under traffic.
+
+1. The LLC walk visits every set and every way. A valid dirty line is written
+   to memory. Every valid line is invalidated.
+2. The SF walk then visits every SF set and every way. Each valid entry is
+   back-invalidated (SnpInvalidate to every core in presence), its dirty data
+   goes to memory, and the entry is freed.
+3. Ways that belong to an operation in progress are visited again later.
+
+While the flush runs (from acceptance until ``FLUSH_DONE``), the flush rule of
+`Allocation and bypass`_ applies to all traffic. The walks also clear the
+damaged mark of every row they visit and recount every partition's occupancy.
+Maintenance has a guaranteed share of the tag pipeline, one slot in sixteen,
+so a flush finishes under full traffic.
+
+``NB_STATUS.FLUSH_DONE`` and the flush interrupt status bit are set when both
+walks are complete and every memory write caused by the flush, or by the
+flush rule while it ran, has its B response. At that point every line that
+was dirty in the LLC or in an L2 when the flush started is in memory, unless a
+newer write replaced it. If traffic stopped before the flush started, memory
+then holds the last written value of every line, and the LLC and SF are
+empty.
+
+Scrubber
+--------
+
+When ``NB_SCRUB_CTRL.ENABLE`` is set, the scrubber walks the LLC sets and
+ways in order and wraps around. For each valid way that does not belong to an
+operation in progress it reads both data beats. It corrects a single-bit error
+in place and rewrites a double-bit error with the poison pattern, counting and
+logging both as any read does. The tag and SF rows read by the scrub are
+checked and corrected like those of any other operation. Invalid ways are
+skipped, so the uninitialized data arrays are not read. A scrub operation
+starts at most once every ``NB_SCRUB_CTRL.INTERVAL`` cycles, and later under
+traffic. The scrubber has no other visible effect.
+
+Where operations meet
+=====================
+
+Operations on one line take effect one at a time, in arrival order at the
+tag pipeline. That order is free between operations that arrive on different
+channels or from different cores. The outcome is always the outcome of the
+tables above applied in some such order. The table lists the meetings that
+tests must cover and what they may see.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two cores request one line
+     - Order free. The second is served by the tables from the state the
+       first left, after the first has retired. For example, c's ReadUnique
+       and d's ReadShared. Either c gets E and d's ReadShared then snoops c
+       with SnpShared and both end in S, or d gets E and c's ReadUnique then
+       invalidates d.
+   * - WriteBack or EvictNotice from c crossing a snoop to c
+     - Order free. If the eviction takes effect first, c leaves presence and
+       is not snooped. If the snoop comes first, c answers from its eviction
+       buffer (data if it held E or M, ``final_shared`` clear), the snooping
+       operation uses that data, c leaves presence (by the pass or by a
+       cleanup pass), and the eviction then finds c not in presence. It is
+       dropped as stale and gets its WbAck.
+   * - EvictNotice or WriteBack crossing a back-invalidation
+     - Order free. If the eviction comes first, it is handled normally. If
+       the back-invalidation comes first, c answers its SnpInvalidate from
+       the eviction buffer, the dirty data is placed by the back-invalidation
+       rules, and the eviction then finds no SF entry and is dropped as stale
+       with its WbAck.
+   * - Upgrade from c racing an invalidation (ReadUnique, atomic, I/O write
+       or clean-invalidate of the same line)
+     - Order free. If the Upgrade comes first, c gets UpgradeGrant and the
+       other operation waits for c's CompAck, then finds c as owner and takes
+       its data. If the invalidation comes first, c answers SnpInvalidate
+       without data, and its Upgrade then finds c not in presence and is
+       answered like a ReadUnique, with DAT.
+   * - Atomic racing an Upgrade
+     - As the row above. An atomic that comes first frees the SF entry, so
+       the Upgrade gets DAT holding the atomic's result.
+   * - Stash to a line that core o holds in M
+     - o gets SnpInvalidate and answers with dirty data. A partial write is
+       merged into that data. The line is allocated (or updated in place) as
+       dirty C4 at RRPV 0, or goes to memory without a candidate. o holds
+       nothing afterwards. The next ReadShared from a core with no other
+       holder hits and is granted M with ``c4`` set.
+   * - A read misses on a line whose dirty data sits in a WBB (on its way to
+       memory or into the LLC)
+     - The read returns the written-back data, not older data from memory.
+       Its grant and ``c4`` are those of the tables after the write-back took
+       effect.
+   * - A dead hint for a line already victimized
+     - The EvictNotice misses in the LLC and does nothing but its SF update
+       and WbAck
+   * - A halving in the same cycle as an increment
+     - The increment is applied first, then the verdict is computed, then the
+       counters are halved (see `Verdict`_)
+   * - Two allocations for the last line under a partition's limit
+     - Order free. The first takes the line. The second must replace a line
+       of its own partition or bypass.
+   * - A mask or limit write while allocations are in flight
+     - Requests accepted after the APB write completes obey the new values.
+       Earlier ones obey either.
+   * - A verdict published while evictions are in flight
+     - The slice acts on each message's ``dead`` flag, whichever verdict the
+       L2 used
+   * - A set/way command, flush, reclaim or scrub on a way that an operation
+       in progress owns
+     - The maintenance step waits and acts on the way after the operation
+       retires
+   * - A memory read and write of one line
+     - They do not overlap at the AXI master (see `Memory port`_)
+   * - Two I/O writes with one AWID, or two I/O reads with one ARID
+     - In order. With different IDs, order free.
+   * - A core read and an I/O write line operation on one line
+     - Order free. The read sees all or none of the write's bytes in that
+       line.
+   * - A read in a set with a damaged mark, while the mark is cleared
+     - Order free. A read that takes effect after the clear completes is not
+       poisoned by the mark.
+   * - A WriteBack and a full flush
+     - A dirty WriteBack that takes effect while the flush runs goes to
+       memory. One that took effect before is cleaned by the LLC walk.
+
+Errors
+======
+
+Codes
+-----
+
+Data is protected per 64-bit word by a Hsiao (72,64) SECDED code. LLC tag
+entries (45 bits) and SF entries (52 bits) are each protected by a 7-bit
+Hsiao code. All three codes are built the same way, so that a testbench can
+compute them.
+
+For r check bits, list every r-bit value of odd weight 3 or more, sorted by
+weight and then by value, smallest first. Data bit i uses the i-th value of
+that list (from 0) as its column. Check bit j is the XOR of every data bit
+whose column has bit j set. For r = 8 the columns of data bits 0 to 55 are
+the 56 weight-3 values (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...) and data bits 56 to
+63 take the eight smallest weight-5 values (0x1F, 0x2F, 0x37, 0x3B, 0x3D,
+0x3E, 0x4F, 0x57). For r = 7 the first 35 columns are the weight-3 values and
+the next ones the weight-5 values.
+
+On a read, the syndrome is the stored check bits XOR the check bits computed
+from the stored data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Syndrome
+     - Meaning
+   * - zero
+     - No error
+   * - the column of data bit i
+     - Single-bit error in data bit i, corrected
+   * - one bit set
+     - Single-bit error in that check bit, data correct
+   * - 8'h7F, data words only
+     - Poison pattern. The word is poisoned, and this is not an error.
+   * - anything else
+     - Uncorrectable (double-bit) error
+
+A poisoned beat is stored with check bits equal to the computed check bits
+XOR 8'h7F in every one of its four words. A beat reads as poisoned when any of
+its words shows the poison pattern or an uncorrectable error.
+
+Poison
+------
+
+Poison marks data that must not be used. It is carried per 32-byte beat by
+WB, SNPRSP and DAT ``poison``, by ``wuser`` and ``ruser`` on the memory port,
+and by ``ruser`` on the I/O port, and stored in the data arrays with the
+poison pattern. The slice never clears poison on its own, except when an I/O
+write overwrites all 32 bytes of a beat.
+
+Damaged marks
+-------------
+
+Every LLC tag row (one LLC set) and every SF row (one SF set) holds a damaged
+mark, stored as three copies and read by majority. A double-bit error in one
+way of the row sets the mark. While the mark is set, a read in that set that
+misses in the damaged array and gets no data from an owner returns its data
+poisoned. In detail:
+
+* With a damaged LLC set, an operation that misses in the LLC and takes its
+  data from memory gets that data poisoned, because the invalidated way may
+  have held the only dirty copy.
+* With a damaged SF set, an operation on a line with no SF entry, which
+  therefore has no owner, gets its data (from the LLC or memory) poisoned,
+  because an L2 may hold the line in M unrecorded.
+
+This covers ReadShared, ReadUnique, an Upgrade handled as a read, atomics,
+I/O reads and the old data merged into a partial I/O write. Software clears
+every mark with ``NB_DAMAGE_CTRL.CLEAR`` after it has recovered, and a full
+flush clears the marks of the rows it walks. Reset clears them all.
+
+Error table
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 38
+
+   * - Error
+     - Seen at the ports
+     - Registers
+   * - Data single-bit, on any read or scrub
+     - Corrected data. The corrected word is written back before the bank
+       serves another access to that row, so one injected error is counted
+       once.
+     - ``NB_ERR_DATA_CE`` + 1 per word. First-error record.
+   * - Data double-bit
+     - The beat is returned poisoned and then rewritten with the poison
+       pattern, so it is counted once. The slice carries on.
+     - ``NB_ERR_DATA_UE`` + 1 per word. First-error record. IRQ ``DATA_UE``.
+   * - Poison pattern on read
+     - Beat returned poisoned
+     - None
+   * - LLC tag or SF single-bit, in a row read by any operation
+     - None. The way is corrected and the row rewritten by that operation.
+     - ``NB_ERR_TAG_CE`` or ``NB_ERR_SF_CE`` + 1 per way. First-error
+       record.
+   * - LLC tag double-bit
+     - The way is treated as invalid and written back invalid. Its data,
+       dirty or not, is lost. The set gets a damaged mark, so later misses in
+       it return poison. Occupancy is not decremented.
+     - ``NB_ERR_TAG_UE`` + 1 per way. First-error record (no address).
+       Damaged-mark status. IRQ ``TAG_UE``.
+   * - SF double-bit
+     - The entry is treated as invalid and written back invalid, so the L2
+       copies it tracked are no longer known (coherence loss for that line).
+       The SF set gets a damaged mark.
+     - ``NB_ERR_SF_UE`` + 1 per way. First-error record (no address).
+       Damaged-mark status. IRQ ``SF_UE``.
+   * - AXI read error (``rresp`` not OKAY)
+     - That beat is poisoned wherever it goes
+     - ``NB_ERR_AXI_READ`` + 1 per beat. First-error record. IRQ
+       ``AXI_READ``.
+   * - AXI write error (``bresp`` not OKAY)
+     - None. The data written is lost.
+     - ``NB_ERR_AXI_WRITE`` + 1. First-error record. IRQ ``AXI_WRITE``.
+   * - REQ without a credit
+     - Accepted and dropped. No answer, no credit.
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - REQ with a reserved ``op``, or atomic with a reserved ``amo_op``
+     - RSP ``NB_RSP_ERROR``. Credit returned. No other effect.
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - WB with ``cls`` 5 to 7
+     - WbAck. No other effect, so dirty data is lost and presence is kept.
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - WB or SNPRSP whose ``last`` disagrees with its ``op`` or
+       ``has_data``
+     - The flit count follows ``op`` or ``has_data`` of the first flit, and
+       the message is otherwise handled normally
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - SNPRSP for a ``trk`` that expects no answer from that core
+     - All its flits are dropped
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - ACK for a ``trk`` that expects no CompAck from that core
+     - Dropped
+     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+   * - Misaligned atomic
+     - RSP ``NB_RSP_ERROR``. Credit returned.
+     - None
+   * - I/O WRAP, FIXED or reserved burst, or ``size`` above 5
+     - SLVERR (see `I/O port`_)
+     - ``NB_ERR_IO`` + 1 per burst. First-error record. IRQ ``IO``.
+
+Error counters saturate at 0xFFFF_FFFF. The first-error record captures the
+first error of any kind after reset or after ``NB_ERR_CTRL.CLEAR_FIRST``.
+When two errors happen in one cycle, the one with the lower kind code is
+recorded. A corrupted damaged-mark copy is outvoted and is not an error.
+
+Registers
+=========
+
+The registers sit on APB with a 12-bit byte address. Every register is 32
+bits wide and word aligned. ``slice_apb_pready`` is high in every access
+phase once the slice is out of reset, so accesses have no wait states, and
+``slice_apb_prdata`` is valid in the access phase. Registers work during the
+initialization walk.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Rule
+   * - Unmapped address, or ``paddr[1:0]`` not zero
+     - A read returns 0, a write is ignored, and both answer
+       ``slice_apb_pslverr`` high
+   * - RO
+     - Writes are ignored without an error
+   * - RW
+     - ``pstrb`` selects the bytes written
+   * - WO (command) and W1C
+     - A write acts only through the bytes whose ``pstrb`` bit is set. WO
+       registers read 0.
+   * - Reserved bits
+     - Read 0, writes ignored
+   * - Clamped fields
+     - A write outside the stated range stores the nearest value in range,
+       and reads return the stored value
+
+A write takes effect for every operation that takes effect after the APB
+access completes. The map has one block of 256 bytes per function, and the
+space from 0x700 to 0xFFF is unmapped.
+
+.. list-table:: Register blocks
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Range
+     - Block
+   * - 0x000 to 0x0FF
+     - General (identification, configuration, status, interrupts)
+   * - 0x100 to 0x1FF
+     - Learning control, verdict, per-class statistics
+   * - 0x200 to 0x2FF
+     - Error log and damaged marks
+   * - 0x300 to 0x3FF
+     - Resource caps and scrubber
+   * - 0x400 to 0x4FF
+     - Maintenance commands
+   * - 0x500 to 0x5FF
+     - Partitions
+   * - 0x600 to 0x6FF
+     - Learning counters per core
+
+General block
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``NB_ID``
+     - RO
+     - 0x4E42_4C43
+     - [31:0] identification ("NBLC")
+   * - 0x004
+     - ``NB_VERSION``
+     - RO
+     - 0x0001_0000
+     - [31:16] major 1, [15:0] minor 0
+   * - 0x008
+     - ``NB_CONFIG0``
+     - RO
+     - see fields
+     - [15:0] LLC sets (``LLC_SETS``), [23:16] LLC ways (16), [31:24] SF
+       ways (12)
+   * - 0x00C
+     - ``NB_CONFIG1``
+     - RO
+     - see fields
+     - [15:0] SF sets (2 x ``LLC_SETS``), [23:16] MSHRs (48), [31:24] WBBs
+       (32)
+   * - 0x010
+     - ``NB_STATUS``
+     - RO
+     - 0
+     - See the status bits below
+   * - 0x014
+     - ``NB_IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt status, one bit per event below. An event sets its bit
+       whatever the enable.
+   * - 0x018
+     - ``NB_IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``NB_IRQ_STATUS``. ``slice_irq`` is high while
+       ``NB_IRQ_STATUS & NB_IRQ_ENABLE`` is non-zero.
+
+.. list-table:: ``NB_STATUS`` bits
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Name
+     - Meaning
+   * - 0
+     - ``INIT_DONE``
+     - The initialization walk has ended
+   * - 1
+     - ``FLUSH_BUSY``
+     - A full flush is running
+   * - 2
+     - ``FLUSH_DONE``
+     - The last full flush is done. Cleared when a flush is accepted.
+   * - 3
+     - ``RECLAIM_BUSY``
+     - A reclaim walk is running or pending
+   * - 4
+     - ``RECLAIM_DONE``
+     - The last reclaim walk is done. Cleared when a walk is triggered.
+   * - 5
+     - ``MAINT_BUSY``
+     - A range or set/way command is accepted and not done
+   * - 6
+     - ``MAINT_DONE``
+     - The last range or set/way command is done. Cleared when a command is
+       accepted.
+   * - 7
+     - ``MAINT_REJECTED``
+     - A command was rejected since the last accepted one
+
+.. list-table:: ``NB_IRQ_STATUS`` and ``NB_IRQ_ENABLE`` bits
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - Bit
+     - Name
+     - Event
+   * - 0
+     - ``DATA_UE``
+     - Data double-bit error
+   * - 1
+     - ``TAG_UE``
+     - LLC tag double-bit error
+   * - 2
+     - ``SF_UE``
+     - SF double-bit error
+   * - 3
+     - ``AXI_READ``
+     - AXI read error on the memory port
+   * - 4
+     - ``AXI_WRITE``
+     - AXI write error on the memory port
+   * - 5
+     - ``PROTOCOL``
+     - Upstream protocol error
+   * - 6
+     - ``IO``
+     - Unsupported burst on the I/O port
+   * - 8
+     - ``MAINT_DONE``
+     - A range or set/way command is done
+   * - 9
+     - ``FLUSH_DONE``
+     - A full flush is done
+   * - 10
+     - ``RECLAIM_DONE``
+     - A reclaim walk is done with nothing pending
+
+Learning block
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x100
+     - ``NB_LEARN_CTRL``
+     - RW
+     - 0x0000_0030
+     - [0] ``STATIC``: 0 dynamic threshold, 1 static. [7:4] ``STATIC_N``,
+       0 to 8, clamped.
+   * - 0x104
+     - ``NB_VERDICT_LO``
+     - RO
+     - 0
+     - Verdict vector bits [31:0], as on ``slice_l2_verdict``
+   * - 0x108
+     - ``NB_VERDICT_HI``
+     - RO
+     - 0
+     - Verdict vector bits [63:32]
+   * - 0x10C
+     - ``NB_VERDICT_COUNT``
+     - RO
+     - 0
+     - Number of verdict pulses, wrapping
+   * - 0x110
+     - ``NB_STATS_CTRL``
+     - WO
+     - reads 0
+     - [0] ``CLEAR``: writing 1 zeroes every per-class statistic
+   * - 0x140 + 0x10 k
+     - ``NB_CLASS_HITS(k)``
+     - RO
+     - 0
+     - Read hits on ways whose stored class was k, in all sets
+   * - 0x144 + 0x10 k
+     - ``NB_CLASS_ALLOCS(k)``
+     - RO
+     - 0
+     - LLC allocations of class k, from any source
+   * - 0x148 + 0x10 k
+     - ``NB_CLASS_BYPASSES(k)``
+     - RO
+     - 0
+     - Non-stale WriteBacks of class k whose data was not stored in the LLC
+       (sent to memory or dropped)
+   * - 0x14C + 0x10 k
+     - ``NB_CLASS_DEAD_HINTS(k)``
+     - RO
+     - 0
+     - Non-stale WriteBacks and EvictNotices of class k with ``dead`` set,
+       in sets other than sample sets
+
+k runs from 0 to 4, so the statistics fill 0x140 to 0x18F. They are 32-bit
+counters that wrap.
+
+Error block
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 10 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x200
+     - ``NB_ERR_DATA_CE``
+     - RO
+     - 0
+     - Data words corrected
+   * - 0x204
+     - ``NB_ERR_DATA_UE``
+     - RO
+     - 0
+     - Data words with a double-bit error
+   * - 0x208
+     - ``NB_ERR_TAG_CE``
+     - RO
+     - 0
+     - LLC tag ways corrected
+   * - 0x20C
+     - ``NB_ERR_TAG_UE``
+     - RO
+     - 0
+     - LLC tag ways with a double-bit error
+   * - 0x210
+     - ``NB_ERR_SF_CE``
+     - RO
+     - 0
+     - SF ways corrected
+   * - 0x214
+     - ``NB_ERR_SF_UE``
+     - RO
+     - 0
+     - SF ways with a double-bit error
+   * - 0x218
+     - ``NB_ERR_AXI_READ``
+     - RO
+     - 0
+     - R beats with ``rresp`` not OKAY
+   * - 0x21C
+     - ``NB_ERR_AXI_WRITE``
+     - RO
+     - 0
+     - B responses not OKAY
+   * - 0x220
+     - ``NB_ERR_PROTOCOL``
+     - RO
+     - 0
+     - Upstream protocol errors
+   * - 0x224
+     - ``NB_ERR_IO``
+     - RO
+     - 0
+     - I/O bursts answered with SLVERR
+   * - 0x230
+     - ``NB_ERR_CTRL``
+     - WO
+     - reads 0
+     - [0] ``CLEAR_FIRST``: forget the first-error record. [1]
+       ``CLEAR_COUNTS``: zero 0x200 to 0x224.
+   * - 0x234
+     - ``NB_ERR_FIRST_INFO``
+     - RO
+     - 0
+     - [3:0] ``KIND``, [7:4] ``WAY``, [9:8] ``BANK``, [19:10] ``ROW``, [30]
+       ``ADDR_VALID``, [31] ``VALID``
+   * - 0x238
+     - ``NB_ERR_FIRST_ADDR_LO``
+     - RO
+     - 0
+     - [31:6] address bits [31:6], [5:0] zero
+   * - 0x23C
+     - ``NB_ERR_FIRST_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] address bits [47:32]
+   * - 0x240
+     - ``NB_DAMAGE_STATUS``
+     - RO
+     - 0
+     - [0] ``LLC_MARKED`` and [1] ``SF_MARKED``: a mark of that array was set
+       since reset or the last clear. [2] ``CLEAR_BUSY``: a clear is running.
+   * - 0x244
+     - ``NB_DAMAGE_COUNT``
+     - RO
+     - 0
+     - [15:0] LLC rows and [31:16] SF rows whose mark went from clear to set
+       since reset or the last clear, saturating
+   * - 0x248
+     - ``NB_DAMAGE_CTRL``
+     - WO
+     - reads 0
+     - [0] ``CLEAR``: clear every damaged mark, then zero
+       ``NB_DAMAGE_STATUS[1:0]`` and ``NB_DAMAGE_COUNT``
+
+A clear takes effect for reads that take effect after ``CLEAR_BUSY`` returns
+to 0. A full flush clears marks but leaves ``NB_DAMAGE_STATUS`` and
+``NB_DAMAGE_COUNT`` alone.
+
+.. list-table:: First-error kinds (``nb_err_kind_e``) and the fields they fill
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Kind
+     - Name
+     - Fields
+   * - 0
+     - Data CE
+     - ``BANK``, ``ROW`` (LLC set index >> 2), ``WAY``, line address
+   * - 1
+     - Data UE
+     - As kind 0
+   * - 2
+     - Tag CE
+     - ``BANK``, ``ROW`` (LLC set index >> 2), ``WAY``. No address.
+   * - 3
+     - Tag UE
+     - As kind 2
+   * - 4
+     - SF CE
+     - ``BANK``, ``ROW`` (SF set index >> 2), ``WAY``. No address.
+   * - 5
+     - SF UE
+     - As kind 4
+   * - 6
+     - AXI read
+     - Line address of the burst
+   * - 7
+     - AXI write
+     - Line address of the burst
+   * - 8
+     - Protocol
+     - Line address for a REQ or WB message, none for SNPRSP or ACK
+   * - 9
+     - I/O
+     - Start address of the burst, bits [47:6]
+
+Fields a kind does not fill read 0, and ``ADDR_VALID`` tells whether the
+address registers hold an address.
+
+Resource block
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x300
+     - ``NB_MEM_CAPS``
+     - RW
+     - 0x0000_3030
+     - [5:0] ``READ_CAP`` and [13:8] ``WRITE_CAP``: outstanding AXI reads
+       and writes, 1 to 48, clamped
+   * - 0x304
+     - ``NB_MSHR_CAPS``
+     - RW
+     - 0x0000_0408
+     - [5:0] ``IO_CAP``: MSHRs for I/O line operations, 1 to 32, clamped.
+       [13:8] ``MAINT_CAP``: MSHRs for maintenance line operations, 1 to 32,
+       clamped.
+   * - 0x308
+     - ``NB_SCRUB_CTRL``
+     - RW
+     - 0x0400_0000
+     - [0] ``ENABLE``. [31:16] ``INTERVAL``: cycles between scrub
+       operations, 16 to 65535, clamped.
+
+Sixteen MSHRs are reserved, one per core. The I/O and maintenance caps limit
+how many of the other 32 each of those sources may hold.
+
+Maintenance block
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 10 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400
+     - ``NB_MAINT_CMD``
+     - WO
+     - reads 0
+     - [2:0] ``OP``: 1 range clean, 2 range clean-invalidate, 3 set/way
+       clean, 4 set/way clean-invalidate, 5 full flush. 0, 6 and 7 are
+       reserved and rejected.
+   * - 0x404
+     - ``NB_MAINT_START_LO``
+     - RW
+     - 0
+     - [31:6] start address bits [31:6]. [5:0] read 0.
+   * - 0x408
+     - ``NB_MAINT_START_HI``
+     - RW
+     - 0
+     - [15:0] start address bits [47:32]
+   * - 0x40C
+     - ``NB_MAINT_END_LO``
+     - RW
+     - 0
+     - [31:6] end address bits [31:6]. [5:0] read 0.
+   * - 0x410
+     - ``NB_MAINT_END_HI``
+     - RW
+     - 0
+     - [15:0] end address bits [47:32]
+   * - 0x414
+     - ``NB_MAINT_SETWAY``
+     - RW
+     - 0
+     - [10:0] ``SET``: LLC set index. [19:16] ``WAY``.
+
+Status and done bits are in ``NB_STATUS``.
+
+Partition registers
+-------------------
+
+Partition p (0 to 15) has its registers at 0x500 + 0x10 p. The word at
+0x50C + 0x10 p is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 8 12 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x500 + 0x10 p
+     - ``NB_PART_WAYMASK(p)``
+     - RW
+     - 0x0000_FFFF
+     - [15:0] way mask
+   * - 0x504 + 0x10 p
+     - ``NB_PART_LIMIT(p)``
+     - RW
+     - 0x0000_FFFF
+     - [15:0] occupancy limit in lines
+   * - 0x508 + 0x10 p
+     - ``NB_PART_OCCUPANCY(p)``
+     - RO
+     - 0
+     - [15:0] live occupancy in lines
+
+Learning counters
+-----------------
+
+Core c (0 to 15) has its counters at 0x600 + 0x10 c. They are read-only, so
+that a test can compare them with the reference model. The word at
+0x60C + 0x10 c is unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 24 8 8 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x600 + 0x10 c
+     - ``NB_LEARN_L(c)``
+     - RO
+     - 0
+     - [7:0] L_c(0), [15:8] L_c(1), [23:16] L_c(2), [31:24] L_c(3)
+   * - 0x604 + 0x10 c
+     - ``NB_LEARN_E(c)``
+     - RO
+     - 0
+     - [7:0] E_c(0), [15:8] E_c(1), [23:16] E_c(2), [31:24] E_c(3)
+   * - 0x608 + 0x10 c
+     - ``NB_LEARN_E4(c)``
+     - RO
+     - 0
+     - [7:0] E_c(4), [14:8] sample eviction count
+
+Performance targets
+===================
+
+These are the requirements' figures. Each is measured by the named test
+under ``make test``. None of the tests has been run yet, so there are no
+measured values here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 28 26
+
+   * - Target
+     - Condition
+     - Test
+   * - At most 12 cycles from the REQ transfer to the first DAT beat on
+       ``slice_l2_dat_valid``
+     - LLC hit, slice otherwise idle, DAT ready high
+     - ``top_hit_latency``
+   * - At least 90% of one line every two cycles on DAT
+     - Random ReadShared hits over all four banks from all cores, DAT ready
+       high
+     - ``top_hit_bandwidth``
+   * - AXI R channel busy (``rvalid`` and ``rready`` high) at least 85% of
+       cycles
+     - Read-miss stream, and store-miss stream with dirty evictions, against
+       a memory with 60-cycle latency
+     - ``top_r11_mem_bandwidth``
+
+Verification access
+===================
+
+A testbench may read and write the tag, SF and data arrays through hierarchy
+paths, to inject errors and to check state. The RAM wrappers ``nb_ram_sp``
+and ``nb_ram_1r1w`` have the simulation functions ``bd_read(row)`` and
+``bd_write(row, value)``. A backdoor write should be made while no operation
+uses the row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Array
+     - Instance (bank b = address bits [7:6])
+     - Row and layout
+   * - LLC tags
+     - ``nb_llc_slice.u_tag_pipe.g_bank[b].u_llc_ram``
+     - Row = LLC set index >> 2. Way w is bits [52w+51 : 52w] =
+       {check[6:0], ``nb_llc_entry_t``}. Bits [834:832] are the three
+       copies of the damaged mark.
+   * - SF
+     - ``nb_llc_slice.u_tag_pipe.g_bank[b].u_sf_ram``
+     - Row = SF set index >> 2. Way w is bits [59w+58 : 59w] =
+       {check[6:0], ``nb_sf_entry_t``}. Bits [710:708] are the three copies
+       of the damaged mark.
+   * - Data
+     - ``nb_llc_slice.u_data_array.g_bank[b].u_data_ram``
+     - Row = {LLC set index >> 2, way, beat}. Bits [255:0] are the beat's
+       data and [287:256] its check bits. Byte k of the check bits (bits
+       [256+8k+7 : 256+8k]) covers data word k (bits [64k+63 : 64k]).
+
+The check bits are those of `Codes`_. At full size an LLC tag row index has 9
+bits, an SF row index 10 bits and a data row index 14 bits (9 + 4 + 1). At
+the pnr size they have 6, 7 and 11 bits.
+
+An example at full size. Address 0x0000_1234_5678 has line address
+0x48D159, bank 1, LLC set 0x159, SF set 0x159, LLC tag 0x48D1 and SF tag
+0x2468. Its LLC tag ways sit in ``g_bank[1].u_llc_ram`` row 0x56 and its SF
+ways in ``g_bank[1].u_sf_ram`` row 0x56. If the line is in LLC way 3, beat 1
+of its data is in ``g_bank[1].u_data_ram`` row {0x56, 4'd3, 1'b1} = 0xAC7. To
+inject a single-bit error into data word 2 of that beat, a test reads the
+row, flips one bit in [191:128] and writes the row back.

@@ -3,7 +3,7 @@ Microarchitecture
 
 This page describes how the slice is built inside: the units, the signals
 between them and the rules each unit relies on. What is seen at the ports is
-in :doc:`interface`. Shared types are in ``rtl/nb_pkg.sv`` and every signal
+in the interface specification. Shared types are in ``rtl/nb_pkg.sv`` and every signal
 below uses them.
 
 Units and instances

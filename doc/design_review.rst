@@ -1,0 +1,207 @@
+#############
+Design review
+#############
+
+Before any design work, the architecture was reviewed by engineers who had no
+part in it and saw only the requirements and the architecture. They worked
+concrete cases through it and reported only faults they could show. Rows R1
+to R18 are that review. Rows S1 to S4 come from a second review of later
+changes to the architecture. Each row gives the failing case, its severity,
+the fix now in the design, and the test or run that covers it.
+
+Tests are ``make test`` targets unless the row says otherwise. A test marked
+"not yet written" does not exist in the repository yet, and a run marked "not
+yet run" has not been made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 32 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Core o holds a line in M. A ReadShared from c snoops it, forwards S
+       data and queues the dirty data for memory. c's CompAck retires the
+       tracker before the write leaves, and a ReadUnique from e then reads the
+       old value from memory ahead of the write. Atomics and I/O writes that
+       go to memory fail the same way.
+     - Serious
+     - A tracker retires only after its last W beat. The memory port keeps a
+       write-pending table from AW to B, and any AR or AW for a pending line
+       waits for that B.
+     - ``top_r1_mem_write_order`` (not yet written)
+   * - R2
+     - A fill for line X is outstanding in a full SF set when a ReadShared of
+       Y in the same set picks X's entry as victim. The back-invalidation
+       reaches the core before its data, the core answers I, and then holds X
+       with no SF entry. Two cores can later write X.
+     - Serious
+     - Every tracker records the LLC and SF ways it owns. Victim choice skips
+       those ways, and retries when all are taken.
+     - ``top_r2_sf_victim_busy`` (not yet written). Formal property that the
+       SF never drops a holder (not yet run).
+   * - R3
+     - An atomic hits way 5 and waits for the owner's data. A write-back of
+       another line in the same set takes way 5 as victim, and the atomic's
+       result then lands on the wrong line. Stash allocations and set/way,
+       flush and scrub passes can hit the same way.
+     - Serious
+     - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
+       passes skip owned ways and come back to them.
+     - ``top_r3_llc_victim_busy`` (not yet written)
+   * - R4
+     - A dead dirty write-back drains to memory from a WBB. A ReadShared
+       takes the line from the WBB, writes it and retires. A later ReadShared
+       snoops the new data and sends it to memory while the older write is
+       still outstanding under another ID, so memory can end old.
+     - Serious
+     - The successor of a forwarded read is woken only after both the read
+       and the WBB have retired, and the memory port orders writes of one
+       line (R1).
+     - ``top_r4_forward_wake`` (not yet written)
+   * - R5
+     - The I/O master writes a payload that core d holds in S, then a
+       descriptor, with one AWID. The descriptor's stash lands and d reads it
+       while the invalidation of d's payload copy is still queued, so d reads
+       the old payload.
+     - Serious
+     - A write with the same AWID takes effect only after the previous one
+       has every snoop answer and its data in place.
+     - ``top_r5_io_same_id_order`` (not yet written)
+   * - R6
+     - The sample-set rule looked at address bits [7:0]. Bits [5:0] are the
+       line offset, so it could not pick 16 sets in 1024, and L2s would treat
+       sample-set lines by the verdict.
+     - Serious
+     - A set is a sample set when set-index bits [7:2] repeat bits [1:0]
+       three times. That gives four sets in every 256, one per bank, at both
+       sizes.
+     - Unit test ``tb_sample_set`` (not yet written)
+   * - R7
+     - During the final flush, a back-invalidation returns dirty data that
+       allocates into a way the flush has already cleaned. The flush reports
+       done with the line dirty only in the LLC, so memory differs from the
+       model.
+     - Serious
+     - Back-invalidations started by maintenance never allocate, and while a
+       flush runs no dirty data stays in the LLC. Done waits for the B of
+       every write.
+     - ``top_r7_final_flush`` (not yet written)
+   * - R8
+     - A double-bit error returns a line poisoned to a core, which later
+       writes it back. The WB channel had no poison, so the LLC stored it
+       with fresh ECC and a later reader got bad data unmarked.
+     - Serious
+     - Per-beat poison on WB and SNPRSP data, kept through the line buffers,
+       the data array's poison pattern and WUSER.
+     - ``top_r8_poison_wb`` (not yet written)
+   * - R9
+     - Partition 2's limit is lowered, or its mask moved to other ways.
+       Every allocation replaces one of its own lines, so its occupancy never
+       falls and its lines stay outside the mask.
+     - Serious
+     - Such a write starts a reclaim walk that cleans and invalidates the
+       partition's lines outside its mask, and inside it while over the
+       limit.
+     - ``top_r9_partition_change`` (not yet written)
+   * - R10
+     - The first pipeline stage did arbitration, the address mux, an
+       80-entry CAM and the chain link in one cycle, about 4.1 ns against a
+       3.0 ns clock.
+     - Serious
+     - Arbitration uses registered readiness. The CAM, the set-conflict check
+       and the link move to the next stage beside the SRAM read. A conflict
+       squashes the slot.
+     - ``make synth`` timing report (not yet run). ``top_hit_latency`` (not
+       yet written).
+   * - R11
+     - On a store-miss stream each fill brings a dirty eviction. With WBBs
+       held until B, about 30 WBBs were needed to drain, more than the 28
+       that incoming write-backs may use, so the read channel fell to about
+       80% busy.
+     - Serious
+     - The write-pending table of R1 lets a WBB free at its last W beat, so
+       a WBB lives about a dozen cycles. The count of 32 stands.
+     - ``top_r11_mem_bandwidth`` (not yet written)
+   * - R12
+     - A tag double-bit error destroys the partition ID, so the occupancy
+       count either leaks or is taken from the wrong partition.
+     - Minor
+     - No decrement on a tag double-bit error. A reclaim walk or a full
+       flush recounts.
+     - ``top_r12_tag_ue_occupancy`` (not yet written)
+   * - R13
+     - The dynamic threshold was undefined when E4 is zero.
+     - Minor
+     - n = 8 when E4 is zero, so a class is dead only with evictions and no
+       hits.
+     - Unit test ``tb_learn`` (not yet written)
+   * - R14
+     - A data double-bit error was logged again on every read and scrub of
+       the line.
+     - Minor
+     - The beat is rewritten with the poison pattern, which is not logged.
+     - Unit test ``tb_data_array`` (not yet written)
+   * - R15
+     - A slice reset in mid-burst left the memory controller and the I/O
+       master with half-done AXI transfers.
+     - Minor
+     - The memory controller and the I/O master share the slice's reset.
+     - ``top_r15_reset_axi_busy`` (not yet written)
+   * - R16
+     - At the pnr size the slice keeps all its logic, 60,000 to 80,000
+       cells, above the 40,000 cells that route as one block here.
+     - Minor
+     - ``make pnr`` falls back to unit by unit from the same config and SDC
+       if the slice does not route. The README says which was run.
+     - ``make pnr`` (not yet run)
+   * - R17
+     - One line-buffer RAM per tracker needs 320 macros, and one shared
+       array lacks the write bandwidth.
+     - Minor
+     - Three 1R1W arrays (MSHRs, and the WBBs split in two), each four
+       macros wide.
+     - ``make synth`` macro count (not yet run)
+   * - R18
+     - A plain interleave hash on address bits [8:6] would give each slice
+       one bank and an eighth of its sets.
+     - Minor
+     - The hash outside the slice must keep bits [16:6] evenly spread. This
+       is an integration requirement in the interface specification.
+     - None, it is outside the slice
+   * - S1
+     - A read forwarded from a WBB copied its data after the WBB had
+       retired and been reused by another write-back, so the read returned
+       the wrong line.
+     - Serious
+     - The WBB is pinned until the copy has read both beats. It can neither
+       retire nor be reused before.
+     - ``top_fwd_pin_wbb`` (not yet written)
+   * - S2
+     - An UpgradeGrant needed no CompAck, so its tracker retired at once. A
+       later snoop for the line could reach the L2 ahead of the grant and
+       find it still in S.
+     - Serious
+     - UpgradeGrant carries the tracker ID and the tracker stays live until
+       the L2's CompAck.
+     - ``top_upgrade_grant_compack`` (not yet written)
+   * - S3
+     - A full flush under traffic reported done while dirty data that
+       arrived during the flush was still only in the LLC, or still on its
+       way to memory.
+     - Serious
+     - The LLC is walked before the SF. While a flush runs, every dirty
+       result goes to memory and none allocates dirty. Done waits for every B.
+     - ``top_flush_under_traffic`` (not yet written)
+   * - S4
+     - A double-bit error in an LLC tag way or an SF way invalidated the
+       entry, and later reads of lines it covered got stale data from memory
+       without poison.
+     - Serious
+     - The row gets a damaged mark. While it is set, reads in that set that
+       miss the damaged array and get no owner data return poison. Software
+       or a full flush clears the marks.
+     - ``top_tag_sf_ue_poison`` (not yet written)
