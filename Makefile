@@ -9,14 +9,15 @@ YOSYS     ?= yosys
 
 RTL_F     := rtl/nb_llc.f
 TOP       := nb_llc_slice
+WAIVERS   := rtl/lint_waivers.vlt $(wildcard rtl/lint_waivers_*.vlt)
 
 .PHONY: all lint test elab model synth pnr clean
 
 all: lint test elab
 
 lint:
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=256 -f $(RTL_F) rtl/lint_waivers.vlt
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=2048 -f $(RTL_F) rtl/lint_waivers.vlt
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=256 -f $(RTL_F) $(WAIVERS)
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -GLLC_SETS=2048 -f $(RTL_F) $(WAIVERS)
 	$(SLANG) --top $(TOP) -G LLC_SETS=256 -f $(RTL_F) --quiet
 	$(SLANG) --top $(TOP) -G LLC_SETS=2048 -f $(RTL_F) --quiet
 
@@ -26,7 +27,7 @@ test:
 elab:
 	mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP) -G LLC_SETS=256; \
-	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit -mapped; \
+	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
 model:

@@ -1871,7 +1871,9 @@ The AXI4 master reads and writes whole lines.
    * - Same line
      - An AR or AW for a line whose write is outstanding (AW accepted, B not
        yet received) waits for that B. So at most one write per line is
-       outstanding, and no read overtakes a write of its line.
+       outstanding, and no read overtakes a write of its line. A write is not
+       ordered against an earlier read of its line, because the slice never
+       writes a line while a read of it is outstanding.
    * - Write order
      - Writes of one line are issued in the line's coherence order
    * - W beats

@@ -297,7 +297,8 @@ Signals between units
 ---------------------
 
 Every handshake is valid/ready with the usual rule: a valid is held with its
-payload stable until ready. Arrays are unpacked over cores, trackers or banks
+payload stable until ready. Completion pulses (``*_done``) and credit returns
+are registered, so they arrive the cycle after their event. Arrays are unpacked over cores, trackers or banks
 as the width column says. ``[B]`` is over the four banks.
 
 Ingress, arbiter and pipe
@@ -340,6 +341,10 @@ Signal                          Type                   From, to     Meaning
 ``ing_trk_snp_answer``          nb_snp_answer_t        ingress,trk
 ``ing_trk_ack_valid``           logic                  ingress,trk  CompAck
 ``ing_trk_ack``                 nb_ack_msg_t           ingress,trk
+``ing_trk_snp_query_trk``       nb_trk_t               ingress,trk  tracker named by the snoop answer at the head
+``ing_trk_snp_query_core``      nb_core_t              ingress,trk
+``trk_ing_snp_query_expected``  logic                  trk,ingress  that tracker waits for this core's answer
+``trk_ing_snp_query_data``      logic                  trk,ingress  and takes its data (owner or back-invalidation)
 ``ing_lb_wb_valid``             logic                  ingress,lb   WB data beat (WBB arrays)
 ``lb_ing_wb_ready``             logic                  lb,ingress
 ``ing_lb_wb``                   nb_lb_wr_t             ingress,lb
@@ -450,6 +455,7 @@ Signal                          Type                   From, to     Meaning
 ``trk_egr_dat_valid``           logic                  trk,egress   DAT from an MSHR buffer
 ``egr_trk_dat_ready``           logic                  egress,trk
 ``trk_egr_dat_hdr``             nb_dat_hdr_t           trk,egress
+``trk_egr_dat_poison``          logic                  trk,egress   poison both beats (damaged-row rule)
 ``egr_trk_dat_done_valid``      logic                  egress,trk   last flit sent
 ``egr_trk_dat_done_id``         nb_trk_t               egress,trk
 ``trk_egr_rsp_valid``           logic                  trk,egress   RSP message

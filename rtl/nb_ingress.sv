@@ -60,6 +60,10 @@ module nb_ingress
   output nb_snp_answer_t ing_trk_snp_answer,
   output logic           ing_trk_ack_valid,
   output nb_ack_msg_t    ing_trk_ack,
+  output nb_trk_t        ing_trk_snp_query_trk,
+  output nb_core_t       ing_trk_snp_query_core,
+  input  logic           trk_ing_snp_query_expected,
+  input  logic           trk_ing_snp_query_data,
 
   // Line buffers
   output logic      ing_lb_wb_valid,
@@ -244,21 +248,35 @@ module nb_ingress
     SNP_SECOND
   } snp_state_e;
 
-  snp_state_e     snp_state_q;
-  logic           snp_first_poison_q;
-  logic           snp_header_take;
-  logic           snp_second_take;
-  logic           snp_bad_last;
+  snp_state_e snp_state_q;
+  logic       snp_first_poison_q;
+  logic       snp_keep_q;
+  logic       snp_keep;
+  logic       snp_header_take;
+  logic       snp_second_take;
+  logic       snp_write;
+  logic       snp_answer;
+  logic       snp_bad_last;
+
+  // Data is written only for the tracker that wants it (the owner of a read,
+  // or a back-invalidation); any other data beat is taken and dropped so it
+  // cannot land in a buffer that is being filled from elsewhere
+  assign ing_trk_snp_query_trk  = l2_slice_snprsp_msg.trk;
+  assign ing_trk_snp_query_core = l2_slice_snprsp_msg.core;
+  assign snp_keep = (snp_state_q == SNP_HEADER) ?
+                    (trk_ing_snp_query_expected && trk_ing_snp_query_data) : snp_keep_q;
 
   assign snp_header_take = pipe_all_init_done && l2_slice_snprsp_valid &&
                            (snp_state_q == SNP_HEADER) &&
-                           (!l2_slice_snprsp_msg.has_data || lb_ing_snp_ready);
+                           (!l2_slice_snprsp_msg.has_data || !snp_keep || lb_ing_snp_ready);
   assign snp_second_take = l2_slice_snprsp_valid && (snp_state_q == SNP_SECOND) &&
-                           lb_ing_snp_ready;
+                           (!snp_keep || lb_ing_snp_ready);
 
   assign slice_l2_snprsp_ready = snp_header_take || snp_second_take;
 
-  assign ing_lb_snp_valid = (snp_header_take && l2_slice_snprsp_msg.has_data) || snp_second_take;
+  assign snp_write = ((snp_header_take && l2_slice_snprsp_msg.has_data) || snp_second_take) &&
+                     snp_keep;
+  assign ing_lb_snp_valid = snp_write;
   always_comb begin
     ing_lb_snp.trk    = l2_slice_snprsp_msg.trk;
     ing_lb_snp.beat   = (snp_state_q == SNP_SECOND);
@@ -270,10 +288,12 @@ module nb_ingress
     if (!rst_n) begin
       snp_state_q        <= SNP_HEADER;
       snp_first_poison_q <= 1'b0;
+      snp_keep_q         <= 1'b0;
     end else begin
       if (snp_header_take && l2_slice_snprsp_msg.has_data) begin
         snp_state_q        <= SNP_SECOND;
         snp_first_poison_q <= l2_slice_snprsp_msg.poison;
+        snp_keep_q         <= snp_keep;
       end else if (snp_second_take) begin
         snp_state_q <= SNP_HEADER;
       end
@@ -281,14 +301,15 @@ module nb_ingress
   end
 
   // Answer after the data, so the tracker never reads a half-written buffer
+  assign snp_answer = (snp_header_take && !l2_slice_snprsp_msg.has_data) || snp_second_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ing_trk_snp_answer_valid <= 1'b0;
       ing_trk_snp_answer       <= '0;
     end else begin
-      ing_trk_snp_answer_valid <= (snp_header_take && !l2_slice_snprsp_msg.has_data) ||
-                                  snp_second_take;
-      if ((snp_header_take && !l2_slice_snprsp_msg.has_data) || snp_second_take) begin
+      ing_trk_snp_answer_valid <= snp_answer;
+      if (snp_answer) begin
         ing_trk_snp_answer.trk          <= l2_slice_snprsp_msg.trk;
         ing_trk_snp_answer.core         <= l2_slice_snprsp_msg.core;
         ing_trk_snp_answer.final_shared <= l2_slice_snprsp_msg.final_shared;

@@ -1,2 +1,49 @@
 rtl/nb_pkg.sv
+rtl/asap7/fakeram7_256x256.sv
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeram7_64x256.sv
+rtl/asap7/fakeram7_64x28.sv
+rtl/asap7/fakeram7_128x64.sv
+rtl/asap7/fakeregfile_128x64.sv
+rtl/asap7/fakeregfile_64x64.sv
+rtl/asap7/fakeregfile_32x46.sv
+rtl/nb_ecc_pkg.sv
+rtl/nb_ram_sp.sv
+rtl/nb_ram_1r1w.sv
+rtl/nb_rst_sync.sv
+rtl/nb_fifo_2in.sv
+rtl/nb_rr_arb.sv
+rtl/nb_data_bank.sv
+rtl/nb_data_array.sv
+rtl/nb_lb_fill_fifo.sv
+rtl/nb_lb_copy.sv
+rtl/nb_line_buf.sv
+rtl/nb_tag_pkg.sv
+rtl/nb_entry_ecc.sv
+rtl/nb_srrip.sv
+rtl/nb_sf_victim.sv
+rtl/nb_tag_lookup.sv
+rtl/nb_decide.sv
+rtl/nb_tag_pipe.sv
+rtl/nb_trk_pkg.sv
+rtl/nb_trk_prefix_or.sv
+rtl/nb_trk_find_first.sv
+rtl/nb_trk_rr_pick.sv
+rtl/nb_trk_slot.sv
+rtl/nb_trk_cam.sv
+rtl/nb_trk_alloc.sv
+rtl/nb_trk_table.sv
+rtl/nb_trk_complete.sv
+rtl/nb_trk_errors.sv
+rtl/nb_snoop_engine.sv
+rtl/nb_trackers.sv
+rtl/nb_mem_fifo.sv
+rtl/nb_mem_rr_pick.sv
+rtl/nb_mem_rd.sv
+rtl/nb_mem_wr.sv
+rtl/nb_mem_port.sv
+rtl/nb_egress.sv
+rtl/nb_ingress.sv
+rtl/nb_issue_arb.sv
+rtl/nb_regs.sv
 rtl/nb_llc_slice.sv

@@ -2,6 +2,8 @@
 
 module nb_llc_slice
   import nb_pkg::*;
+  import nb_ecc_pkg::*;
+  import nb_tag_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -137,7 +139,7 @@ module nb_llc_slice
 
   // Egress hit FIFO lines per bank and bank-queue slots, shared by the
   // arbiter's credits and the units that hold the storage
-  localparam int unsigned EgrLines = 4;
+  localparam int unsigned EgrLines = 3;
   localparam int unsigned BqDepth = 8;
 
   logic rst_sync_n;
@@ -271,10 +273,20 @@ module nb_llc_slice
   nb_lb_rdata_t lb_egr_rdata;
 
   // Registers and errors
-  logic        pipe_reg_err_valid_p4;
-  nb_err_evt_t pipe_reg_err_p4;
-  logic        dat_reg_err_valid[NB_BANKS];
-  nb_err_evt_t dat_reg_err      [NB_BANKS];
+  logic             pipe_reg_err_valid_p4;
+  nb_err_evt_t      pipe_reg_err_p4;
+  nb_tag_err_cnt_t  pipe_reg_err_cnt_p4;
+  logic             dat_reg_err_valid   [NB_BANKS];
+  nb_err_evt_t      dat_reg_err         [NB_BANKS];
+  nb_ecc_word_cnt_t dat_reg_err_ce_words[NB_BANKS];
+  nb_ecc_word_cnt_t dat_reg_err_ue_words[NB_BANKS];
+  logic             pipe_lrn_evt_valid_p5;
+  nb_lrn_evt_t      pipe_lrn_evt_p5;
+  nb_trk_t          ing_trk_snp_query_trk;
+  nb_core_t         ing_trk_snp_query_core;
+  logic             trk_ing_snp_query_expected;
+  logic             trk_ing_snp_query_data;
+  logic             trk_egr_dat_poison;
   logic        mem_reg_err_valid;
   nb_err_evt_t mem_reg_err;
   logic        trk_reg_err_valid;
@@ -330,6 +342,10 @@ module nb_llc_slice
     .ing_trk_snp_answer      (ing_trk_snp_answer),
     .ing_trk_ack_valid       (ing_trk_ack_valid),
     .ing_trk_ack             (ing_trk_ack),
+    .ing_trk_snp_query_trk   (ing_trk_snp_query_trk),
+    .ing_trk_snp_query_core  (ing_trk_snp_query_core),
+    .trk_ing_snp_query_expected(trk_ing_snp_query_expected),
+    .trk_ing_snp_query_data  (trk_ing_snp_query_data),
     .ing_lb_wb_valid         (ing_lb_wb_valid),
     .lb_ing_wb_ready         (lb_ing_wb_ready),
     .ing_lb_wb               (ing_lb_wb),
@@ -400,8 +416,11 @@ module nb_llc_slice
     .pipe_all_init_done   (pipe_all_init_done),
     .pipe_reg_err_valid_p4(pipe_reg_err_valid_p4),
     .pipe_reg_err_p4      (pipe_reg_err_p4),
+    .pipe_reg_err_cnt_p4  (pipe_reg_err_cnt_p4),
     .dat_reg_err_valid    (dat_reg_err_valid),
     .dat_reg_err          (dat_reg_err),
+    .dat_reg_err_ce_words (dat_reg_err_ce_words),
+    .dat_reg_err_ue_words (dat_reg_err_ue_words),
     .mem_reg_err_valid    (mem_reg_err_valid),
     .mem_reg_err          (mem_reg_err),
     .trk_reg_err_valid    (trk_reg_err_valid),
@@ -410,6 +429,335 @@ module nb_llc_slice
     .ing_reg_err          (ing_reg_err),
     .reg_mem_rd_cap       (reg_mem_rd_cap),
     .reg_mem_wr_cap       (reg_mem_wr_cap)
+  );
+
+
+  // ---------------------------------------------------------------------------
+  // Tag pipeline
+  // ---------------------------------------------------------------------------
+
+  nb_tag_pipe #(
+    .LLC_SETS(LLC_SETS)
+  ) u_tag_pipe (
+    .clk                      (clk),
+    .rst_n                    (rst_sync_n),
+    .arb_pipe_valid_p0        (arb_pipe_valid_p0),
+    .arb_pipe_op_p0           (arb_pipe_op_p0),
+    .pipe_all_p1_valid        (pipe_all_p1_valid),
+    .pipe_all_p1_result       (pipe_all_p1_result),
+    .pipe_all_init_done       (pipe_all_init_done),
+    .pipe_arb_port_busy       (pipe_arb_port_busy),
+    .pipe_arb_credit_valid_p4 (pipe_arb_credit_valid_p4),
+    .pipe_arb_credit_bank_p4  (pipe_arb_credit_bank_p4),
+    .pipe_arb_credit_egress_p4(pipe_arb_credit_egress_p4),
+    .pipe_arb_credit_bankq_p4 (pipe_arb_credit_bankq_p4),
+    .pipe_trk_cam_valid_p1    (pipe_trk_cam_valid_p1),
+    .pipe_trk_cam_line_p1     (pipe_trk_cam_line_p1),
+    .pipe_trk_cam_id_p1       (pipe_trk_cam_id_p1),
+    .trk_pipe_cam_hit_p1      (trk_pipe_cam_hit_p1),
+    .trk_pipe_cam_tail_p1     (trk_pipe_cam_tail_p1),
+    .trk_pipe_cam_fwd_p1      (trk_pipe_cam_fwd_p1),
+    .pipe_trk_rec_id          (pipe_trk_rec_id),
+    .trk_pipe_rec             (trk_pipe_rec),
+    .trk_pipe_own             (trk_pipe_own),
+    .pipe_trk_upd_valid_p4    (pipe_trk_upd_valid_p4),
+    .pipe_trk_upd_id_p4       (pipe_trk_upd_id_p4),
+    .pipe_trk_upd_plan_p4     (pipe_trk_upd_plan_p4),
+    .pipe_trk_alloc_valid_p4  (pipe_trk_alloc_valid_p4),
+    .pipe_trk_alloc_id_p4     (pipe_trk_alloc_id_p4),
+    .pipe_trk_alloc_rec_p4    (pipe_trk_alloc_rec_p4),
+    .pipe_trk_alloc_plan_p4   (pipe_trk_alloc_plan_p4),
+    .pipe_trk_spare_free_p4   (pipe_trk_spare_free_p4),
+    .pipe_trk_spare_free_id_p4(pipe_trk_spare_free_id_p4),
+    .pipe_dat_req_valid_p4    (pipe_dat_req_valid_p4),
+    .pipe_dat_req_p4          (pipe_dat_req_p4),
+    .pipe_reg_err_valid_p4    (pipe_reg_err_valid_p4),
+    .pipe_reg_err_p4          (pipe_reg_err_p4),
+    .pipe_reg_err_cnt_p4      (pipe_reg_err_cnt_p4),
+    .pipe_lrn_evt_valid_p5    (pipe_lrn_evt_valid_p5),
+    .pipe_lrn_evt_p5          (pipe_lrn_evt_p5)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Trackers and snoop engine
+  // ---------------------------------------------------------------------------
+
+  nb_trackers u_trk (
+    .clk                       (clk),
+    .rst_n                     (rst_sync_n),
+    .trk_ing_wbb_avail         (trk_ing_wbb_avail),
+    .trk_ing_wbb_id            (trk_ing_wbb_id),
+    .ing_trk_wbb_alloc         (ing_trk_wbb_alloc),
+    .ing_trk_wbb_rec           (ing_trk_wbb_rec),
+    .ing_trk_wbb_ready         (ing_trk_wbb_ready),
+    .ing_trk_wbb_ready_id      (ing_trk_wbb_ready_id),
+    .ing_trk_snp_answer_valid  (ing_trk_snp_answer_valid),
+    .ing_trk_snp_answer        (ing_trk_snp_answer),
+    .ing_trk_ack_valid         (ing_trk_ack_valid),
+    .ing_trk_ack               (ing_trk_ack),
+    .ing_trk_snp_query_trk     (ing_trk_snp_query_trk),
+    .ing_trk_snp_query_core    (ing_trk_snp_query_core),
+    .trk_ing_snp_query_expected(trk_ing_snp_query_expected),
+    .trk_ing_snp_query_data    (trk_ing_snp_query_data),
+    .trk_arb_pass_req          (trk_arb_pass_req),
+    .trk_arb_pass              (trk_arb_pass),
+    .arb_trk_pass_grant_p0     (arb_trk_pass_grant_p0),
+    .arb_trk_pass_id_p0        (arb_trk_pass_id_p0),
+    .trk_arb_mshr_free         (trk_arb_mshr_free),
+    .trk_arb_mshr_free_cnt     (trk_arb_mshr_free_cnt),
+    .trk_arb_core_busy         (trk_arb_core_busy),
+    .trk_arb_spare_avail       (trk_arb_spare_avail),
+    .trk_arb_spare_id          (trk_arb_spare_id),
+    .arb_trk_alloc_p0          (arb_trk_alloc_p0),
+    .arb_trk_alloc_id_p0       (arb_trk_alloc_id_p0),
+    .arb_trk_alloc_rec_p0      (arb_trk_alloc_rec_p0),
+    .arb_trk_spare_take_p0     (arb_trk_spare_take_p0),
+    .arb_trk_spare_id_p0       (arb_trk_spare_id_p0),
+    .pipe_all_p1_valid         (pipe_all_p1_valid),
+    .pipe_all_p1_result        (pipe_all_p1_result),
+    .pipe_trk_cam_valid_p1     (pipe_trk_cam_valid_p1),
+    .pipe_trk_cam_line_p1      (pipe_trk_cam_line_p1),
+    .pipe_trk_cam_id_p1        (pipe_trk_cam_id_p1),
+    .trk_pipe_cam_hit_p1       (trk_pipe_cam_hit_p1),
+    .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
+    .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
+    .pipe_trk_rec_id           (pipe_trk_rec_id),
+    .trk_pipe_rec              (trk_pipe_rec),
+    .trk_pipe_own              (trk_pipe_own),
+    .pipe_trk_upd_valid_p4     (pipe_trk_upd_valid_p4),
+    .pipe_trk_upd_id_p4        (pipe_trk_upd_id_p4),
+    .pipe_trk_upd_plan_p4      (pipe_trk_upd_plan_p4),
+    .pipe_trk_alloc_valid_p4   (pipe_trk_alloc_valid_p4),
+    .pipe_trk_alloc_id_p4      (pipe_trk_alloc_id_p4),
+    .pipe_trk_alloc_rec_p4     (pipe_trk_alloc_rec_p4),
+    .pipe_trk_alloc_plan_p4    (pipe_trk_alloc_plan_p4),
+    .pipe_trk_spare_free_p4    (pipe_trk_spare_free_p4),
+    .pipe_trk_spare_free_id_p4 (pipe_trk_spare_free_id_p4),
+    .dat_trk_wr_done_valid     (dat_trk_wr_done_valid),
+    .dat_trk_wr_done_id        (dat_trk_wr_done_id),
+    .lb_trk_done_valid         (lb_trk_done_valid),
+    .lb_trk_done               (lb_trk_done),
+    .trk_lb_copy_valid         (trk_lb_copy_valid),
+    .lb_trk_copy_ready         (lb_trk_copy_ready),
+    .trk_lb_copy_src           (trk_lb_copy_src),
+    .trk_lb_copy_dst           (trk_lb_copy_dst),
+    .trk_mem_rd_valid          (trk_mem_rd_valid),
+    .mem_trk_rd_ready          (mem_trk_rd_ready),
+    .trk_mem_rd                (trk_mem_rd),
+    .mem_trk_rd_done_valid     (mem_trk_rd_done_valid),
+    .mem_trk_rd_done_id        (mem_trk_rd_done_id),
+    .mem_trk_rd_done_err       (mem_trk_rd_done_err),
+    .trk_mem_wr_valid          (trk_mem_wr_valid),
+    .mem_trk_wr_ready          (mem_trk_wr_ready),
+    .trk_mem_wr                (trk_mem_wr),
+    .mem_trk_wr_done_valid     (mem_trk_wr_done_valid),
+    .mem_trk_wr_done_id        (mem_trk_wr_done_id),
+    .trk_egr_dat_valid         (trk_egr_dat_valid),
+    .egr_trk_dat_ready         (egr_trk_dat_ready),
+    .trk_egr_dat_hdr           (trk_egr_dat_hdr),
+    .trk_egr_dat_poison        (trk_egr_dat_poison),
+    .egr_trk_dat_done_valid    (egr_trk_dat_done_valid),
+    .egr_trk_dat_done_id       (egr_trk_dat_done_id),
+    .trk_egr_rsp_valid         (trk_egr_rsp_valid),
+    .egr_trk_rsp_ready         (egr_trk_rsp_ready),
+    .trk_egr_rsp               (trk_egr_rsp),
+    .slice_l2_snp_valid        (slice_l2_snp_valid),
+    .l2_slice_snp_ready        (l2_slice_snp_ready),
+    .slice_l2_snp_msg          (slice_l2_snp_msg),
+    .trk_reg_err_valid         (trk_reg_err_valid),
+    .trk_reg_err               (trk_reg_err)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Data array and line buffers
+  // ---------------------------------------------------------------------------
+
+  nb_data_array #(
+    .LLC_SETS   (LLC_SETS),
+    .QUEUE_DEPTH(BqDepth)
+  ) u_data_array (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .pipe_dat_req_valid_p4(pipe_dat_req_valid_p4),
+    .pipe_dat_req_p4      (pipe_dat_req_p4),
+    .dat_arb_credit_ret   (dat_arb_credit_ret),
+    .dat_egr_valid        (dat_egr_valid),
+    .dat_egr_msg          (dat_egr_msg),
+    .dat_lb_fill_valid    (dat_lb_fill_valid),
+    .dat_lb_fill          (dat_lb_fill),
+    .lb_dat_fill_room     (lb_dat_fill_room),
+    .dat_lb_rd_valid      (dat_lb_rd_valid),
+    .lb_dat_rd_ready      (lb_dat_rd_ready),
+    .dat_lb_rd            (dat_lb_rd),
+    .lb_dat_rdata_valid   (lb_dat_rdata_valid),
+    .lb_dat_rdata         (lb_dat_rdata),
+    .dat_trk_wr_done_valid(dat_trk_wr_done_valid),
+    .dat_trk_wr_done_id   (dat_trk_wr_done_id),
+    .dat_reg_err_valid    (dat_reg_err_valid),
+    .dat_reg_err          (dat_reg_err),
+    .dat_reg_err_ce_words (dat_reg_err_ce_words),
+    .dat_reg_err_ue_words (dat_reg_err_ue_words)
+  );
+
+  // The ALU and the I/O port are not built, so their buffer ports are idle
+  logic         lb_alu_wr_ready;
+  logic         lb_io_wr_ready;
+  logic         lb_alu_rd_ready;
+  logic         lb_alu_rdata_valid;
+  nb_lb_rdata_t lb_alu_rdata;
+  logic         lb_io_rd_ready;
+  logic         lb_io_rdata_valid;
+  nb_lb_rdata_t lb_io_rdata;
+
+  nb_line_buf u_line_buf (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .ing_lb_wb_valid   (ing_lb_wb_valid),
+    .lb_ing_wb_ready   (lb_ing_wb_ready),
+    .ing_lb_wb         (ing_lb_wb),
+    .ing_lb_snp_valid  (ing_lb_snp_valid),
+    .lb_ing_snp_ready  (lb_ing_snp_ready),
+    .ing_lb_snp        (ing_lb_snp),
+    .mem_lb_wr_valid   (mem_lb_wr_valid),
+    .lb_mem_wr_ready   (lb_mem_wr_ready),
+    .mem_lb_wr         (mem_lb_wr),
+    .alu_lb_wr_valid   (1'b0),
+    .lb_alu_wr_ready   (lb_alu_wr_ready),
+    .alu_lb_wr         ('0),
+    .io_lb_wr_valid    (1'b0),
+    .lb_io_wr_ready    (lb_io_wr_ready),
+    .io_lb_wr          ('0),
+    .dat_lb_fill_valid (dat_lb_fill_valid),
+    .dat_lb_fill       (dat_lb_fill),
+    .lb_dat_fill_room  (lb_dat_fill_room),
+    .lb_trk_done_valid (lb_trk_done_valid),
+    .lb_trk_done       (lb_trk_done),
+    .trk_lb_copy_valid (trk_lb_copy_valid),
+    .lb_trk_copy_ready (lb_trk_copy_ready),
+    .trk_lb_copy_src   (trk_lb_copy_src),
+    .trk_lb_copy_dst   (trk_lb_copy_dst),
+    .egr_lb_rd_valid   (egr_lb_rd_valid),
+    .lb_egr_rd_ready   (lb_egr_rd_ready),
+    .egr_lb_rd         (egr_lb_rd),
+    .lb_egr_rdata_valid(lb_egr_rdata_valid),
+    .lb_egr_rdata      (lb_egr_rdata),
+    .mem_lb_rd_valid   (mem_lb_rd_valid),
+    .lb_mem_rd_ready   (lb_mem_rd_ready),
+    .mem_lb_rd         (mem_lb_rd),
+    .lb_mem_rdata_valid(lb_mem_rdata_valid),
+    .lb_mem_rdata      (lb_mem_rdata),
+    .dat_lb_rd_valid   (dat_lb_rd_valid),
+    .lb_dat_rd_ready   (lb_dat_rd_ready),
+    .dat_lb_rd         (dat_lb_rd),
+    .lb_dat_rdata_valid(lb_dat_rdata_valid),
+    .lb_dat_rdata      (lb_dat_rdata),
+    .alu_lb_rd_valid   (1'b0),
+    .lb_alu_rd_ready   (lb_alu_rd_ready),
+    .alu_lb_rd         ('0),
+    .lb_alu_rdata_valid(lb_alu_rdata_valid),
+    .lb_alu_rdata      (lb_alu_rdata),
+    .io_lb_rd_valid    (1'b0),
+    .lb_io_rd_ready    (lb_io_rd_ready),
+    .io_lb_rd          ('0),
+    .lb_io_rdata_valid (lb_io_rdata_valid),
+    .lb_io_rdata       (lb_io_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Memory port and egress
+  // ---------------------------------------------------------------------------
+
+  nb_mem_port u_mem_port (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .trk_mem_rd_valid     (trk_mem_rd_valid),
+    .mem_trk_rd_ready     (mem_trk_rd_ready),
+    .trk_mem_rd           (trk_mem_rd),
+    .mem_trk_rd_done_valid(mem_trk_rd_done_valid),
+    .mem_trk_rd_done_id   (mem_trk_rd_done_id),
+    .mem_trk_rd_done_err  (mem_trk_rd_done_err),
+    .trk_mem_wr_valid     (trk_mem_wr_valid),
+    .mem_trk_wr_ready     (mem_trk_wr_ready),
+    .trk_mem_wr           (trk_mem_wr),
+    .mem_trk_wr_done_valid(mem_trk_wr_done_valid),
+    .mem_trk_wr_done_id   (mem_trk_wr_done_id),
+    .mem_lb_wr_valid      (mem_lb_wr_valid),
+    .lb_mem_wr_ready      (lb_mem_wr_ready),
+    .mem_lb_wr            (mem_lb_wr),
+    .mem_lb_rd_valid      (mem_lb_rd_valid),
+    .lb_mem_rd_ready      (lb_mem_rd_ready),
+    .mem_lb_rd            (mem_lb_rd),
+    .lb_mem_rdata_valid   (lb_mem_rdata_valid),
+    .lb_mem_rdata         (lb_mem_rdata),
+    .reg_mem_rd_cap       (reg_mem_rd_cap),
+    .reg_mem_wr_cap       (reg_mem_wr_cap),
+    .mem_reg_err_valid    (mem_reg_err_valid),
+    .mem_reg_err          (mem_reg_err),
+    .slice_mem_awvalid    (slice_mem_awvalid),
+    .mem_slice_awready    (mem_slice_awready),
+    .slice_mem_awid       (slice_mem_awid),
+    .slice_mem_awaddr     (slice_mem_awaddr),
+    .slice_mem_awlen      (slice_mem_awlen),
+    .slice_mem_awsize     (slice_mem_awsize),
+    .slice_mem_awburst    (slice_mem_awburst),
+    .slice_mem_awcache    (slice_mem_awcache),
+    .slice_mem_awprot     (slice_mem_awprot),
+    .slice_mem_wvalid     (slice_mem_wvalid),
+    .mem_slice_wready     (mem_slice_wready),
+    .slice_mem_wdata      (slice_mem_wdata),
+    .slice_mem_wstrb      (slice_mem_wstrb),
+    .slice_mem_wlast      (slice_mem_wlast),
+    .slice_mem_wuser      (slice_mem_wuser),
+    .mem_slice_bvalid     (mem_slice_bvalid),
+    .slice_mem_bready     (slice_mem_bready),
+    .mem_slice_bid        (mem_slice_bid),
+    .mem_slice_bresp      (mem_slice_bresp),
+    .slice_mem_arvalid    (slice_mem_arvalid),
+    .mem_slice_arready    (mem_slice_arready),
+    .slice_mem_arid       (slice_mem_arid),
+    .slice_mem_araddr     (slice_mem_araddr),
+    .slice_mem_arlen      (slice_mem_arlen),
+    .slice_mem_arsize     (slice_mem_arsize),
+    .slice_mem_arburst    (slice_mem_arburst),
+    .slice_mem_arcache    (slice_mem_arcache),
+    .slice_mem_arprot     (slice_mem_arprot),
+    .mem_slice_rvalid     (mem_slice_rvalid),
+    .slice_mem_rready     (slice_mem_rready),
+    .mem_slice_rid        (mem_slice_rid),
+    .mem_slice_rdata      (mem_slice_rdata),
+    .mem_slice_rresp      (mem_slice_rresp),
+    .mem_slice_rlast      (mem_slice_rlast),
+    .mem_slice_ruser      (mem_slice_ruser)
+  );
+
+  nb_egress #(
+    .HIT_LINES(EgrLines)
+  ) u_egress (
+    .clk                   (clk),
+    .rst_n                 (rst_sync_n),
+    .dat_egr_valid         (dat_egr_valid),
+    .dat_egr_msg           (dat_egr_msg),
+    .egr_arb_hit_credit_ret(egr_arb_hit_credit_ret),
+    .trk_egr_dat_valid     (trk_egr_dat_valid),
+    .egr_trk_dat_ready     (egr_trk_dat_ready),
+    .trk_egr_dat_hdr       (trk_egr_dat_hdr),
+    .trk_egr_dat_poison    (trk_egr_dat_poison),
+    .egr_trk_dat_done_valid(egr_trk_dat_done_valid),
+    .egr_trk_dat_done_id   (egr_trk_dat_done_id),
+    .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+    .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+    .trk_egr_rsp           (trk_egr_rsp),
+    .egr_lb_rd_valid       (egr_lb_rd_valid),
+    .lb_egr_rd_ready       (lb_egr_rd_ready),
+    .egr_lb_rd             (egr_lb_rd),
+    .lb_egr_rdata_valid    (lb_egr_rdata_valid),
+    .lb_egr_rdata          (lb_egr_rdata),
+    .slice_l2_dat_valid    (slice_l2_dat_valid),
+    .l2_slice_dat_ready    (l2_slice_dat_ready),
+    .slice_l2_dat_msg      (slice_l2_dat_msg),
+    .slice_l2_rsp_valid    (slice_l2_rsp_valid),
+    .l2_slice_rsp_ready    (l2_slice_rsp_ready),
+    .slice_l2_rsp_msg      (slice_l2_rsp_msg)
   );
 
   // ---------------------------------------------------------------------------

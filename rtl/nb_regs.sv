@@ -7,6 +7,8 @@
 
 module nb_regs
   import nb_pkg::*;
+  import nb_ecc_pkg::*;
+  import nb_tag_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -30,10 +32,13 @@ module nb_regs
   input  logic pipe_all_init_done,
 
   // Error events
-  input  logic        pipe_reg_err_valid_p4,
-  input  nb_err_evt_t pipe_reg_err_p4,
-  input  logic        dat_reg_err_valid[NB_BANKS],
-  input  nb_err_evt_t dat_reg_err      [NB_BANKS],
+  input  logic             pipe_reg_err_valid_p4,
+  input  nb_err_evt_t      pipe_reg_err_p4,
+  input  nb_tag_err_cnt_t  pipe_reg_err_cnt_p4,
+  input  logic             dat_reg_err_valid   [NB_BANKS],
+  input  nb_err_evt_t      dat_reg_err         [NB_BANKS],
+  input  nb_ecc_word_cnt_t dat_reg_err_ce_words[NB_BANKS],
+  input  nb_ecc_word_cnt_t dat_reg_err_ue_words[NB_BANKS],
   input  logic        mem_reg_err_valid,
   input  nb_err_evt_t mem_reg_err,
   input  logic        trk_reg_err_valid,
@@ -76,6 +81,8 @@ module nb_regs
   localparam int unsigned ErrKinds = 10;
   localparam int unsigned IrqBits = 11;
   localparam int unsigned Sources = NB_BANKS + 4;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCount = 12'h244;
 
   // ---------------------------------------------------------------------------
   // APB access
@@ -118,18 +125,29 @@ module nb_regs
   assign source_valid[NB_BANKS + 3] = ing_reg_err_valid;
   assign source_event[NB_BANKS + 3] = ing_reg_err;
 
-  // Events per kind this cycle
-  logic [3:0] kind_hits[ErrKinds];
+  // Counts per kind this cycle. Data errors count words and tag and SF errors
+  // count ways, so those come from the units' own counts, not from events.
+  logic [7:0] kind_hits[ErrKinds];
 
   always_comb begin
     for (int kind = 0; kind < ErrKinds; kind++) begin
       kind_hits[kind] = '0;
-      for (int source = 0; source < Sources; source++) begin
+      for (int source = NB_BANKS + 1; source < Sources; source++) begin
         if (source_valid[source] && (source_event[source].kind == nb_err_kind_e'(kind))) begin
-          kind_hits[kind] = kind_hits[kind] + 4'd1;
+          kind_hits[kind] = kind_hits[kind] + 8'd1;
         end
       end
     end
+    for (int bank = 0; bank < NB_BANKS; bank++) begin
+      if (dat_reg_err_valid[bank]) begin
+        kind_hits[NB_ERR_DATA_CE] = kind_hits[NB_ERR_DATA_CE] + 8'(dat_reg_err_ce_words[bank]);
+        kind_hits[NB_ERR_DATA_UE] = kind_hits[NB_ERR_DATA_UE] + 8'(dat_reg_err_ue_words[bank]);
+      end
+    end
+    kind_hits[NB_ERR_TAG_CE] = 8'(pipe_reg_err_cnt_p4.tag_ce);
+    kind_hits[NB_ERR_TAG_UE] = 8'(pipe_reg_err_cnt_p4.tag_ue);
+    kind_hits[NB_ERR_SF_CE]  = 8'(pipe_reg_err_cnt_p4.sf_ce);
+    kind_hits[NB_ERR_SF_UE]  = 8'(pipe_reg_err_cnt_p4.sf_ue);
   end
 
   // First event of the cycle in source order
@@ -194,6 +212,31 @@ module nb_regs
     end else if (any_event && !first_valid_q) begin
       first_valid_q <= 1'b1;
       first_event_q <= first_event;
+    end
+  end
+
+  // Damaged-mark status. Clearing the marks needs a walk of every row that
+  // is not built, so NB_DAMAGE_CTRL has no effect yet.
+  logic        llc_marked_q;
+  logic        sf_marked_q;
+  logic [15:0] llc_mark_count_q;
+  logic [15:0] sf_mark_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llc_marked_q     <= 1'b0;
+      sf_marked_q      <= 1'b0;
+      llc_mark_count_q <= '0;
+      sf_mark_count_q  <= '0;
+    end else begin
+      if (pipe_reg_err_cnt_p4.llc_mark_set) begin
+        llc_marked_q <= 1'b1;
+        if (llc_mark_count_q != 16'hFFFF) llc_mark_count_q <= llc_mark_count_q + 16'd1;
+      end
+      if (pipe_reg_err_cnt_p4.sf_mark_set) begin
+        sf_marked_q <= 1'b1;
+        if (sf_mark_count_q != 16'hFFFF) sf_mark_count_q <= sf_mark_count_q + 16'd1;
+      end
     end
   end
 
@@ -346,7 +389,7 @@ module nb_regs
     if (offset[1:0] != 2'd0) return 1'b0;
     if ((offset >= 12'h104) && (offset <= 12'h110)) return 1'b1;
     if ((offset >= 12'h140) && (offset <= 12'h18C)) return 1'b1;
-    if ((offset >= 12'h240) && (offset <= 12'h248)) return 1'b1;
+    if (offset == 12'h248) return 1'b1;
     if (offset == 12'h400) return 1'b1;
     if ((offset[11:8] == 4'h5) && (offset[3:0] == 4'h8)) return 1'b1;
     if ((offset[11:8] == 4'h6) && (offset[3:0] != 4'hC)) return 1'b1;
@@ -391,6 +434,8 @@ module nb_regs
       AddrMshrCaps:  read_data = mshr_caps_q;
       AddrScrubCtrl: read_data = scrub_ctrl_q;
       AddrErrCtrl:   read_data = '0;
+      AddrDamageStatus: read_data = {30'd0, sf_marked_q, llc_marked_q};
+      AddrDamageCount:  read_data = {sf_mark_count_q, llc_mark_count_q};
       AddrMaintStartLo: read_data = maint_start_lo_q;
       AddrMaintStartHi: read_data = {16'd0, maint_start_hi_q};
       AddrMaintEndLo:   read_data = maint_end_lo_q;

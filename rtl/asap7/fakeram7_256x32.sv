@@ -1,0 +1,12 @@
+// Blackbox of the ASAP7 fakeram7_256x32 macro, pins as in its Liberty
+
+(* blackbox *)
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+endmodule

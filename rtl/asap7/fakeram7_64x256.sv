@@ -1,0 +1,12 @@
+// Blackbox of the ASAP7 fakeram7_64x256 macro, pins as in its Liberty
+
+(* blackbox *)
+module fakeram7_64x256 (
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
+);
+endmodule

@@ -1,0 +1,185 @@
+// Assertions for nb_tag_pipe
+
+module nb_tag_pipe_chk
+  import nb_pkg::*;
+  import nb_tag_pkg::*;
+#(
+  parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
+) (
+  input logic               clk,
+  input logic               rst_n,
+  input logic               arb_pipe_valid_p0,
+  input nb_pipe_op_t        arb_pipe_op_p0,
+  input logic               pipe_all_init_done,
+  input logic               pipe_arb_port_busy      [NB_BANKS],
+  input logic               p2_valid_q,
+  input logic               p3_valid_q,
+  input logic               p4_valid_q,
+  input logic               p5_valid_q,
+  input nb_llc_set_t        p2_set,
+  input nb_llc_set_t        p3_set,
+  input nb_llc_set_t        p4_set,
+  input nb_llc_set_t        p5_set_q,
+  input nb_tag_look_t       p3_look,
+  input nb_llc_ways_t       p3_llc_busy_q,
+  input nb_sf_ways_t        p3_sf_busy_q,
+  input nb_pipe_op_t        p4_op_q,
+  input nb_trk_rec_t        p4_rec_q,
+  input nb_tag_look_t       p4_look_q,
+  input nb_llc_row_t        p4_llc_q,
+  input nb_sf_row_t         p4_sf_q,
+  input nb_llc_row_t        dec_llc_next,
+  input nb_sf_row_t         dec_sf_next,
+  input logic               pipe_trk_upd_valid_p4,
+  input nb_trk_plan_t       pipe_trk_upd_plan_p4,
+  input logic               pipe_trk_alloc_valid_p4,
+  input nb_trk_rec_t        pipe_trk_alloc_rec_p4,
+  input nb_trk_plan_t       pipe_trk_alloc_plan_p4,
+  input logic               pipe_trk_spare_free_p4,
+  input logic               pipe_dat_req_valid_p4   [       2],
+  input nb_bank_req_t       pipe_dat_req_p4         [       2],
+  input logic               pipe_arb_credit_valid_p4,
+  input logic         [1:0] pipe_arb_credit_bankq_p4
+);
+
+  // Presence bits may only be lost by the sender of an eviction, the core of a
+  // cleanup pass, or a core that the pass sends SnpInvalidate
+  function automatic logic presence_kept();
+    for (int way = 0; way < NB_SF_WAYS; way++) begin
+      nb_core_mask_t kept;
+      nb_core_mask_t lost;
+      nb_core_mask_t allowed;
+      kept = (dec_sf_next[way].valid && (dec_sf_next[way].tag == p4_sf_q[way].tag)) ?
+             dec_sf_next[way].presence : '0;
+      lost = p4_sf_q[way].valid ? (p4_sf_q[way].presence & ~kept) : '0;
+      allowed = '0;
+      if (p4_look_q.sf_hit && (p4_look_q.sf_way == nb_sf_way_t'(way))) begin
+        if ((p4_op_q.op == NB_OP_WRITE_BACK) || (p4_op_q.op == NB_OP_EVICT_NOTICE)) begin
+          allowed = nb_core_mask_t'(1) << p4_rec_q.core;
+        end
+        if (p4_op_q.op == NB_OP_CLEANUP) begin
+          allowed = nb_core_mask_t'(1) << p4_rec_q.cleanup_core;
+        end
+        if (pipe_trk_upd_plan_p4.snoop_op == NB_SNP_INVALIDATE) begin
+          allowed = allowed | pipe_trk_upd_plan_p4.snoop_targets;
+        end
+      end
+      if (pipe_trk_alloc_valid_p4 && (pipe_trk_alloc_rec_p4.op == NB_OP_DATA_WRITE) &&
+          (p4_look_q.sf_vic_way == nb_sf_way_t'(way))) begin
+        allowed = allowed | pipe_trk_alloc_plan_p4.snoop_targets;
+      end
+      if ((lost & ~allowed) != '0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic rows_well_formed();
+    for (int way = 0; way < NB_SF_WAYS; way++) begin
+      if (dec_sf_next[way].valid && dec_sf_next[way].excl && !$onehot(dec_sf_next[way].presence))
+        return 1'b0;
+      if (dec_sf_next[way].valid && (dec_sf_next[way].presence == '0)) return 1'b0;
+      for (int other = way + 1; other < NB_SF_WAYS; other++) begin
+        if (dec_sf_next[way].valid && dec_sf_next[other].valid &&
+            (dec_sf_next[way].tag == dec_sf_next[other].tag))
+          return 1'b0;
+      end
+    end
+    for (int way = 0; way < NB_LLC_WAYS; way++) begin
+      for (int other = way + 1; other < NB_LLC_WAYS; other++) begin
+        if (dec_llc_next[way].valid && dec_llc_next[other].valid &&
+            (dec_llc_next[way].tag == dec_llc_next[other].tag))
+          return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic op_supported(nb_pipe_op_t op, nb_trk_rec_t rec);
+    case (op.op)
+      NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE, NB_OP_WRITE_BACK,
+      NB_OP_EVICT_NOTICE, NB_OP_CLEANUP:
+      return 1'b1;
+      NB_OP_DATA_WRITE: return rec.op == NB_OP_DATA_WRITE;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Issue and initialization
+  assert property (@(posedge clk) disable iff (!rst_n) arb_pipe_valid_p0 |-> pipe_all_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      pipe_all_init_done
+  ) |-> pipe_all_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_pipe_valid_p0 |-> !pipe_arb_port_busy[nb_bank_of(
+      arb_pipe_op_p0.line
+  )]);
+
+  // One operation per set after P1
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(p2_valid_q && p3_valid_q && (p2_set == p3_set)) &&
+    !(p2_valid_q && p4_valid_q && (p2_set == p4_set)) &&
+    !(p2_valid_q && p5_valid_q && (p2_set == p5_set_q)) &&
+    !(p3_valid_q && p4_valid_q && (p3_set == p4_set)) &&
+    !(p3_valid_q && p5_valid_q && (p3_set == p5_set_q)) &&
+    !(p4_valid_q && p5_valid_q && (p4_set == p5_set_q)));
+
+  // Victims are never busy ways
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (p3_valid_q && p3_look.llc_vic_found) |-> !p3_llc_busy_q[p3_look.llc_vic_way]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (p3_valid_q && p3_look.sf_vic_found) |-> !p3_sf_busy_q[p3_look.sf_vic_way]);
+
+  // Coherence state written by P5
+  assert property (@(posedge clk) disable iff (!rst_n) p4_valid_q |-> presence_kept());
+  assert property (@(posedge clk) disable iff (!rst_n) p4_valid_q |-> rows_well_formed());
+
+  // A waiting pass changes nothing
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.repass) |->
+      (dec_llc_next == p4_llc_q) && (dec_sf_next == p4_sf_q) && !pipe_dat_req_valid_p4[0] &&
+      !pipe_trk_alloc_valid_p4);
+
+  // Bank operations: at most two, index 0 first, all in the pass's bank
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_dat_req_valid_p4[1] |-> pipe_dat_req_valid_p4[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_dat_req_valid_p4[0] |-> p4_valid_q &&
+      (pipe_dat_req_p4[0].bank == nb_bank_of(
+      p4_op_q.line
+  )) && (!pipe_dat_req_valid_p4[1] || (pipe_dat_req_p4[1].bank == nb_bank_of(
+      p4_op_q.line
+  ))));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p4_valid_q |-> (pipe_arb_credit_valid_p4 || (pipe_dat_req_valid_p4[0] && pipe_dat_req_valid_p4[1])) &&
+      (32'(pipe_arb_credit_bankq_p4) + 32'(pipe_dat_req_valid_p4[0]) +
+       32'(pipe_dat_req_valid_p4[1]) == 32'd2));
+
+  // The spare is either taken or freed, once
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_alloc_valid_p4 || pipe_trk_spare_free_p4) |-> p4_valid_q && p4_op_q.spare_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(pipe_trk_alloc_valid_p4 && pipe_trk_spare_free_p4));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (p4_valid_q && p4_op_q.spare_valid) |-> (pipe_trk_alloc_valid_p4 || pipe_trk_spare_free_p4));
+
+  // Owned ways lie in the pass's own sets
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.own_llc) |->
+      (pipe_trk_upd_plan_p4.llc_set == nb_llc_set_of(
+      p4_op_q.line, LLC_SETS
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.own_sf) |->
+      (pipe_trk_upd_plan_p4.sf_set == nb_sf_set_of(
+      p4_op_q.line, LLC_SETS
+  )) && (pipe_trk_upd_plan_p4.sf_way < nb_sf_way_t'(NB_SF_WAYS)));
+
+  // Atomics, I/O, maintenance and scrub passes have no decision table here
+  assert property (@(posedge clk) disable iff (!rst_n) p4_valid_q |-> op_supported(
+      p4_op_q, p4_rec_q
+  ))
+  else $error("tag pipe: no decision table for operation %0d", p4_op_q.op);
+
+endmodule
+
+bind nb_tag_pipe nb_tag_pipe_chk #(.LLC_SETS(LLC_SETS)) u_chk (.*);

@@ -1,0 +1,458 @@
+// Assertions on the tracker file, attached to nb_trackers with bind
+//
+// Line rule checked here: among the trackers in the CAM for one line exactly
+// one is unblocked (the head), and every other one is blocked behind a
+// predecessor on that line. Two of them may both be working (neither waiting
+// for a pass) only when one is a WBB that is pinned as a forwarding source,
+// drains its data to memory or the data array, or was created at P4 and put
+// at the head. Work outstanding at retirement is tracked here from the port
+// handshakes, apart from the design's own flags.
+
+module nb_trackers_chk
+  import nb_pkg::*;
+  import nb_trk_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic                 trk_ing_wbb_avail,
+    input nb_trk_t              trk_ing_wbb_id,
+    input logic                 ing_trk_wbb_alloc,
+    input logic                 ing_trk_wbb_ready,
+    input nb_trk_t              ing_trk_wbb_ready_id,
+    input logic                 trk_arb_mshr_free        [    NB_MSHRS],
+    input logic           [6:0] trk_arb_mshr_free_cnt,
+    input logic                 trk_arb_core_busy        [    NB_CORES],
+    input logic                 trk_arb_spare_avail,
+    input nb_trk_t              trk_arb_spare_id,
+    input logic                 arb_trk_pass_grant_p0,
+    input nb_trk_t              arb_trk_pass_id_p0,
+    input logic                 arb_trk_alloc_p0,
+    input nb_trk_t              arb_trk_alloc_id_p0,
+    input logic                 arb_trk_spare_take_p0,
+    input nb_trk_t              arb_trk_spare_id_p0,
+    input logic                 pipe_all_p1_valid,
+    input nb_p1_result_t        pipe_all_p1_result,
+    input logic                 pipe_trk_upd_valid_p4,
+    input nb_trk_t              pipe_trk_upd_id_p4,
+    input nb_trk_plan_t         pipe_trk_upd_plan_p4,
+    input logic                 pipe_trk_alloc_valid_p4,
+    input nb_trk_t              pipe_trk_alloc_id_p4,
+    input nb_trk_rec_t          pipe_trk_alloc_rec_p4,
+    input nb_trk_plan_t         pipe_trk_alloc_plan_p4,
+    input logic                 pipe_trk_spare_free_p4,
+    input nb_trk_t              pipe_trk_spare_free_id_p4,
+    input logic                 lb_trk_done_valid        [NB_LB_ARRAYS],
+    input nb_lb_done_t          lb_trk_done              [NB_LB_ARRAYS],
+    input logic                 trk_lb_copy_valid,
+    input logic                 lb_trk_copy_ready,
+    input nb_trk_t              trk_lb_copy_src,
+    input nb_trk_t              trk_lb_copy_dst,
+    input logic                 trk_mem_rd_valid,
+    input logic                 mem_trk_rd_ready,
+    input nb_mem_req_t          trk_mem_rd,
+    input logic                 mem_trk_rd_done_valid,
+    input nb_trk_t              mem_trk_rd_done_id,
+    input logic                 trk_mem_wr_valid,
+    input logic                 mem_trk_wr_ready,
+    input nb_mem_req_t          trk_mem_wr,
+    input logic                 mem_trk_wr_done_valid,
+    input nb_trk_t              mem_trk_wr_done_id,
+    input logic                 trk_egr_dat_valid,
+    input logic                 egr_trk_dat_ready,
+    input nb_dat_hdr_t          trk_egr_dat_hdr,
+    input logic                 trk_egr_dat_poison,
+    input logic                 egr_trk_dat_done_valid,
+    input nb_trk_t              egr_trk_dat_done_id,
+    input logic                 trk_egr_rsp_valid,
+    input logic                 egr_trk_rsp_ready,
+    input nb_rsp_msg_t          trk_egr_rsp,
+    input logic                 slice_l2_snp_valid,
+    input logic                 l2_slice_snp_ready,
+    input nb_snp_msg_t          slice_l2_snp_msg,
+    input logic                 ing_trk_snp_answer_valid,
+    input nb_snp_answer_t       ing_trk_snp_answer,
+
+    // Internal state
+    input nb_trk_vec_t   busy,
+    input nb_trk_vec_t   spare,
+    input nb_trk_vec_t   in_pipe,
+    input nb_trk_vec_t   in_cam,
+    input nb_trk_vec_t   blocked,
+    input nb_trk_vec_t   waiting,
+    input nb_trk_vec_t   succ_valid,
+    input nb_trk_t       succ      [NB_TRACKERS],
+    input nb_trk_vec_t   pinned,
+    input nb_trk_vec_t   fwd_hold,
+    input nb_trk_t       fwd_src   [NB_TRACKERS],
+    input nb_trk_rec_t   rec       [NB_TRACKERS],
+    input nb_line_addr_t line      [NB_TRACKERS],
+    input nb_trk_vec_t   pass_req,
+    input nb_trk_vec_t   retire,
+    input nb_trk_vec_t   data_ready,
+    input logic          p1_alloc_q,
+    input logic          p1_grant_q,
+    input nb_trk_t       p1_id_q,
+    input logic          p1_fwd,
+    input nb_trk_t       rsp_id
+);
+
+  // ---------------------------------------------------------------------
+  // Shadows built from port handshakes
+
+  nb_trk_vec_t         dat_exp_q;
+  nb_trk_vec_t         rsp_exp_q;
+  nb_trk_vec_t         wr_exp_q;
+  nb_trk_vec_t         rd_ok_q;
+  nb_trk_vec_t         copy_exp_q;
+  nb_trk_vec_t         owner_q;
+  nb_trk_vec_t         dat_out_q;
+  nb_trk_vec_t         wr_out_q;
+  nb_trk_vec_t         rd_out_q;
+  nb_trk_vec_t         copy_out_q;
+  nb_trk_vec_t         fwd_wait_q;
+  nb_trk_t             fwd_of_q     [NB_TRACKERS];
+  nb_trk_vec_t         created_p4_q;
+  nb_trk_vec_t         drains_q;
+  nb_core_mask_t       snp_todo_q   [NB_TRACKERS];
+  nb_core_mask_t       snp_out_q    [NB_TRACKERS];
+  logic          [3:0] pipe_age_q   [NB_TRACKERS];
+
+  logic                dat_fire;
+  logic                rsp_fire;
+  logic                wr_fire;
+  logic                rd_fire;
+  logic                copy_fire;
+  logic                snp_fire;
+  nb_trk_t             rsp_trk;
+
+  assign dat_fire  = trk_egr_dat_valid && egr_trk_dat_ready;
+  assign rsp_fire  = trk_egr_rsp_valid && egr_trk_rsp_ready;
+  assign wr_fire   = trk_mem_wr_valid && mem_trk_wr_ready;
+  assign rd_fire   = trk_mem_rd_valid && mem_trk_rd_ready;
+  assign copy_fire = trk_lb_copy_valid && lb_trk_copy_ready;
+  assign snp_fire  = slice_l2_snp_valid && l2_slice_snp_ready;
+
+  // RSP carries a tracker ID only for UpgradeGrant, so the slot's own ID is
+  // used to find the tracker.
+  assign rsp_trk   = rsp_id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dat_exp_q    <= '0;
+      rsp_exp_q    <= '0;
+      wr_exp_q     <= '0;
+      rd_ok_q      <= '0;
+      copy_exp_q   <= '0;
+      owner_q      <= '0;
+      dat_out_q    <= '0;
+      wr_out_q     <= '0;
+      rd_out_q     <= '0;
+      copy_out_q   <= '0;
+      fwd_wait_q   <= '0;
+      created_p4_q <= '0;
+      drains_q     <= '0;
+      for (int t = 0; t < NB_TRACKERS; t++) begin
+        fwd_of_q[t]   <= '0;
+        snp_todo_q[t] <= '0;
+        snp_out_q[t]  <= '0;
+        pipe_age_q[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NB_TRACKERS; t++) begin
+        logic         upd_hit;
+        logic         alloc_hit;
+        nb_trk_plan_t plan;
+        upd_hit   = pipe_trk_upd_valid_p4 && pipe_trk_upd_id_p4 == nb_trk_t'(t);
+        alloc_hit = pipe_trk_alloc_valid_p4 && pipe_trk_alloc_id_p4 == nb_trk_t'(t);
+        plan      = alloc_hit ? pipe_trk_alloc_plan_p4 : pipe_trk_upd_plan_p4;
+        if (upd_hit || alloc_hit) begin
+          dat_exp_q[t]  <= plan.send_dat;
+          rsp_exp_q[t]  <= plan.send_rsp;
+          wr_exp_q[t]   <= plan.mem_write || plan.mem_write_if_dirty;
+          rd_ok_q[t]    <= plan.mem_read;
+          copy_exp_q[t] <= plan.fwd_valid;
+          owner_q[t]    <= plan.snoop_owner;
+          snp_todo_q[t] <= plan.snoop_targets;
+          drains_q[t]   <= plan.mem_write || plan.bank_write || plan.mem_write_if_dirty;
+        end
+        if (alloc_hit) created_p4_q[t] <= 1'b1;
+        if (dat_fire && trk_egr_dat_hdr.trk == nb_trk_t'(t)) begin
+          dat_exp_q[t] <= 1'b0;
+          dat_out_q[t] <= 1'b1;
+        end
+        if (egr_trk_dat_done_valid && egr_trk_dat_done_id == nb_trk_t'(t)) dat_out_q[t] <= 1'b0;
+        if (rsp_fire && rsp_trk == nb_trk_t'(t)) rsp_exp_q[t] <= 1'b0;
+        if (wr_fire && trk_mem_wr.trk == nb_trk_t'(t)) begin
+          wr_exp_q[t] <= 1'b0;
+          wr_out_q[t] <= 1'b1;
+        end
+        if (mem_trk_wr_done_valid && mem_trk_wr_done_id == nb_trk_t'(t)) wr_out_q[t] <= 1'b0;
+        if (ing_trk_snp_answer_valid && ing_trk_snp_answer.trk == nb_trk_t'(t) &&
+            snp_out_q[t][ing_trk_snp_answer.core]) begin
+          snp_out_q[t][ing_trk_snp_answer.core] <= 1'b0;
+          if (owner_q[t] && !ing_trk_snp_answer.has_data) rd_ok_q[t] <= 1'b1;
+        end
+        if (rd_fire && trk_mem_rd.trk == nb_trk_t'(t)) begin
+          rd_ok_q[t]  <= 1'b0;
+          rd_out_q[t] <= 1'b1;
+        end
+        if (mem_trk_rd_done_valid && mem_trk_rd_done_id == nb_trk_t'(t)) rd_out_q[t] <= 1'b0;
+        if (copy_fire && trk_lb_copy_dst == nb_trk_t'(t)) begin
+          copy_exp_q[t] <= 1'b0;
+          copy_out_q[t] <= 1'b1;
+        end
+        for (int k = 0; k < NB_LB_ARRAYS; k++) begin
+          if (lb_trk_done_valid[k] && lb_trk_done[k].src == NB_LB_SRC_COPY &&
+              lb_trk_done[k].trk == nb_trk_t'(t)) begin
+            copy_out_q[t] <= 1'b0;
+          end
+        end
+        if (snp_fire && slice_l2_snp_msg.trk == nb_trk_t'(t)) begin
+          snp_todo_q[t][slice_l2_snp_msg.core] <= 1'b0;
+          snp_out_q[t][slice_l2_snp_msg.core]  <= 1'b1;
+        end
+        if (p1_fwd && p1_id_q == nb_trk_t'(t)) begin
+          fwd_wait_q[t] <= 1'b1;
+          fwd_of_q[t]   <= pipe_all_p1_result.fwd_wbb;
+        end
+        if (fwd_wait_q[t] && retire[fwd_of_q[t]]) fwd_wait_q[t] <= 1'b0;
+        pipe_age_q[t] <= in_pipe[t] ? pipe_age_q[t] + 4'd1 : 4'd0;
+        if (retire[t]) begin
+          created_p4_q[t] <= 1'b0;
+          drains_q[t]     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Line rule and chains
+
+  logic line_rule_ok;
+  logic chain_ok;
+  logic head_ok;
+
+  always_comb begin
+    line_rule_ok = 1'b1;
+    chain_ok     = 1'b1;
+    head_ok      = 1'b1;
+    for (int i = 0; i < NB_TRACKERS; i++) begin
+      logic has_pred;
+      logic work_i;
+      logic work_j;
+      logic exempt;
+      has_pred = 1'b0;
+      work_i   = 1'b0;
+      work_j   = 1'b0;
+      exempt   = 1'b0;
+      for (int j = 0; j < NB_TRACKERS; j++) begin
+        if (i != j && in_cam[i] && in_cam[j] && line[i] == line[j]) begin
+          work_i = !waiting[i] && !pass_req[i];
+          work_j = !waiting[j] && !pass_req[j];
+          exempt = (j >= NB_MSHRS) && (pinned[j] || drains_q[j] || created_p4_q[j]);
+          exempt = exempt || ((i >= NB_MSHRS) && (pinned[i] || drains_q[i] || created_p4_q[i]));
+          if (work_i && work_j && !exempt) line_rule_ok = 1'b0;
+          if (!blocked[i] && !blocked[j]) head_ok = 1'b0;
+          if (succ_valid[j] && succ[j] == nb_trk_t'(i)) has_pred = 1'b1;
+          if (succ_valid[i] && succ_valid[j] && succ[i] == succ[j]) chain_ok = 1'b0;
+        end
+      end
+      if (busy[i] && blocked[i] != has_pred) chain_ok = 1'b0;
+      if (waiting[i] && !blocked[i]) chain_ok = 1'b0;
+      if (succ_valid[i] && busy[i] &&
+          !(busy[succ[i]] && in_cam[succ[i]] && blocked[succ[i]] && line[succ[i]] == line[i])) begin
+        chain_ok = 1'b0;
+      end
+    end
+  end
+
+  a_line_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) line_rule_ok);
+  a_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) chain_ok);
+  a_one_head :
+  assert property (@(posedge clk) disable iff (!rst_n) head_ok);
+
+  // ---------------------------------------------------------------------
+  // Retirement with nothing outstanding
+
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_retire
+    a_retire_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire[t] |-> busy[t] && !spare[t] && in_cam[t] && !blocked[t] && !pinned[t] &&
+                    !fwd_hold[t] && !in_pipe[t] && !pass_req[t] && !waiting[t] &&
+                    !dat_exp_q[t] && !dat_out_q[t] && !rsp_exp_q[t] && !wr_out_q[t] &&
+                    !rd_out_q[t] && !copy_exp_q[t] && !copy_out_q[t] &&
+                    snp_todo_q[t] == '0 && snp_out_q[t] == '0 && !fwd_wait_q[t]);
+    a_pass_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) pipe_age_q[t] <= 4'd5);
+  end
+
+  // ---------------------------------------------------------------------
+  // Pools and views
+
+  int unsigned mshr_free_pop;
+  int unsigned wbb_free_pop;
+  logic        view_ok;
+
+  always_comb begin
+    logic                   lowest_found;
+    nb_trk_t                lowest;
+    nb_trk_t                highest;
+    logic    [NB_CORES-1:0] core_use;
+    mshr_free_pop = 0;
+    wbb_free_pop  = 0;
+    view_ok       = 1'b1;
+    lowest_found  = 1'b0;
+    lowest        = '0;
+    highest       = '0;
+    core_use      = '0;
+    for (int m = 0; m < NB_MSHRS; m++) begin
+      if (trk_arb_mshr_free[m]) mshr_free_pop++;
+      if (trk_arb_mshr_free[m] == busy[m]) view_ok = 1'b0;
+      if (busy[m] && rec[m].src == NB_SRC_CORE) core_use[rec[m].core] = 1'b1;
+    end
+    for (int w = NB_MSHRS; w < NB_TRACKERS; w++) begin
+      if (!busy[w]) begin
+        wbb_free_pop++;
+        if (!lowest_found) lowest = nb_trk_t'(w);
+        lowest_found = 1'b1;
+        highest = nb_trk_t'(w);
+      end
+    end
+    if (trk_arb_mshr_free_cnt != 7'(mshr_free_pop)) view_ok = 1'b0;
+    for (int c = 0; c < NB_CORES; c++) if (trk_arb_core_busy[c] != core_use[c]) view_ok = 1'b0;
+    if (trk_ing_wbb_avail != (wbb_free_pop > NB_WBB_RESERVE)) view_ok = 1'b0;
+    if (trk_arb_spare_avail != (wbb_free_pop > 0)) view_ok = 1'b0;
+    if (trk_ing_wbb_avail && trk_ing_wbb_id != lowest) view_ok = 1'b0;
+    if (trk_arb_spare_avail && trk_arb_spare_id != highest) view_ok = 1'b0;
+  end
+
+  a_views :
+  assert property (@(posedge clk) disable iff (!rst_n) view_ok);
+  a_ids_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ing_wbb_avail && trk_arb_spare_avail |-> trk_ing_wbb_id != trk_arb_spare_id);
+
+  // ---------------------------------------------------------------------
+  // Inputs from the other units
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_trk_alloc_p0 |-> arb_trk_alloc_id_p0 < nb_trk_t'(NB_MSHRS) &&
+                         !busy[arb_trk_alloc_id_p0]);
+  a_ing_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_trk_wbb_alloc |-> trk_ing_wbb_avail);
+  a_ing_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_wbb_ready |-> busy[ing_trk_wbb_ready_id] && !spare[ing_trk_wbb_ready_id]);
+  a_spare_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_trk_spare_take_p0 |-> trk_arb_spare_avail && arb_trk_spare_id_p0 == trk_arb_spare_id &&
+                              !(ing_trk_wbb_alloc && trk_ing_wbb_id == arb_trk_spare_id_p0));
+  a_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_trk_pass_grant_p0 |-> pass_req[arb_trk_pass_id_p0] && !arb_trk_alloc_p0);
+  a_p1_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (p1_alloc_q || p1_grant_q) |-> pipe_all_p1_valid && pipe_all_p1_result.op.trk == p1_id_q);
+  a_p1_no_fwd_repass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_all_p1_valid && p1_grant_q && in_cam[p1_id_q] |->
+      !(pipe_all_p1_result.outcome == NB_P1_PROCEED && pipe_all_p1_result.fwd));
+  a_fwd_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p1_fwd |-> pipe_all_p1_result.fwd_wbb >= nb_trk_t'(NB_MSHRS) &&
+               in_cam[pipe_all_p1_result.fwd_wbb] && !pinned[pipe_all_p1_result.fwd_wbb]);
+  a_upd_in_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_upd_valid_p4 |-> in_pipe[pipe_trk_upd_id_p4]);
+  a_upd_fwd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.fwd_valid |->
+      fwd_hold[pipe_trk_upd_id_p4] &&
+      fwd_src[pipe_trk_upd_id_p4] == pipe_trk_upd_plan_p4.fwd_wbb);
+  a_p4_alloc_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_alloc_valid_p4 |-> spare[pipe_trk_alloc_id_p4]);
+  a_p4_free_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_spare_free_p4 |-> spare[pipe_trk_spare_free_id_p4] &&
+      !(pipe_trk_alloc_valid_p4 && pipe_trk_alloc_id_p4 == pipe_trk_spare_free_id_p4));
+  // An operation at P1 on the line of a tracker created at P4 in the same
+  // cycle must be squashed, because that tracker is not in the CAM yet
+  a_p4_line_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_all_p1_valid && pipe_trk_alloc_valid_p4 &&
+    pipe_all_p1_result.outcome != NB_P1_SQUASH |->
+      pipe_all_p1_result.op.line != pipe_trk_alloc_rec_p4.line);
+  a_p4_plan_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_alloc_valid_p4 |-> !pipe_trk_alloc_plan_p4.snoop_owner);
+
+  // ---------------------------------------------------------------------
+  // Consumers: only a tracker that asks, and the usual handshake rules
+
+  a_dat_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dat_fire |-> dat_exp_q[trk_egr_dat_hdr.trk] && data_ready[trk_egr_dat_hdr.trk]);
+  a_rsp_asks :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_fire |-> rsp_exp_q[rsp_trk]);
+  a_wr_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_fire |-> wr_exp_q[trk_mem_wr.trk] && data_ready[trk_mem_wr.trk]);
+  a_rd_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_fire |-> rd_ok_q[trk_mem_rd.trk] && trk_mem_rd.trk < nb_trk_t'(NB_MSHRS));
+  a_copy_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    copy_fire |-> copy_exp_q[trk_lb_copy_dst] && pinned[trk_lb_copy_src]);
+  a_snp_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_fire |-> snp_todo_q[slice_l2_snp_msg.trk][slice_l2_snp_msg.core] &&
+                 busy[slice_l2_snp_msg.trk] &&
+                 slice_l2_snp_msg.line == line[slice_l2_snp_msg.trk]);
+
+  a_dat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_egr_dat_valid && !egr_trk_dat_ready |=>
+      trk_egr_dat_valid && $stable(
+      trk_egr_dat_hdr
+  ) && $stable(
+      trk_egr_dat_poison
+  ));
+  a_rsp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_egr_rsp_valid && !egr_trk_rsp_ready |=> trk_egr_rsp_valid && $stable(
+      trk_egr_rsp
+  ));
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_wr_valid && !mem_trk_wr_ready |=> trk_mem_wr_valid && $stable(
+      trk_mem_wr
+  ));
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_rd_valid && !mem_trk_rd_ready |=> trk_mem_rd_valid && $stable(
+      trk_mem_rd
+  ));
+  a_copy_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_lb_copy_valid && !lb_trk_copy_ready |=>
+      trk_lb_copy_valid && $stable(
+      trk_lb_copy_src
+  ) && $stable(
+      trk_lb_copy_dst
+  ));
+  a_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slice_l2_snp_valid && !l2_slice_snp_ready |=>
+      slice_l2_snp_valid && $stable(
+      slice_l2_snp_msg
+  ));
+
+endmodule
+
+bind nb_trackers nb_trackers_chk u_chk (.*);

@@ -1,0 +1,10 @@
+rtl/chk/nb_data_array_chk.sv
+rtl/chk/nb_egress_chk.sv
+rtl/chk/nb_fifo_2in_chk.sv
+rtl/chk/nb_ingress_chk.sv
+rtl/chk/nb_issue_arb_chk.sv
+rtl/chk/nb_line_buf_chk.sv
+rtl/chk/nb_mem_fifo_chk.sv
+rtl/chk/nb_mem_port_chk.sv
+rtl/chk/nb_tag_pipe_chk.sv
+rtl/chk/nb_trackers_chk.sv

@@ -1,0 +1,12 @@
+rtl/nb_trk_pkg.sv
+rtl/nb_trk_prefix_or.sv
+rtl/nb_trk_find_first.sv
+rtl/nb_trk_rr_pick.sv
+rtl/nb_trk_slot.sv
+rtl/nb_trk_cam.sv
+rtl/nb_trk_alloc.sv
+rtl/nb_trk_table.sv
+rtl/nb_trk_complete.sv
+rtl/nb_trk_errors.sv
+rtl/nb_snoop_engine.sv
+rtl/nb_trackers.sv
