@@ -33,5 +33,11 @@ elab:
 model:
 	$(MAKE) -C model
 
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
 clean:
 	rm -rf $(BUILD)

@@ -88,13 +88,24 @@ module nb_regs
   // APB access
   // ---------------------------------------------------------------------------
 
+  // No access completes while the slice is in reset
+  logic live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
   logic                     access;
   logic                     write_access;
   logic                     read_access;
   logic [NB_APB_ADDR_W-1:0] addr;
   logic [31:0]              byte_mask;
 
-  assign access       = apb_slice_psel && apb_slice_penable;
+  assign access       = apb_slice_psel && apb_slice_penable && live_q;
   assign write_access = access && apb_slice_pwrite;
   assign read_access  = access && !apb_slice_pwrite;
   assign addr         = apb_slice_paddr;
@@ -103,7 +114,7 @@ module nb_regs
     assign byte_mask[8*byte_index+:8] = {8{apb_slice_pstrb[byte_index]}};
   end
 
-  assign slice_apb_pready = 1'b1;
+  assign slice_apb_pready = live_q;
 
   // ---------------------------------------------------------------------------
   // Error events

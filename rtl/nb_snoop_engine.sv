@@ -31,8 +31,8 @@ module nb_snoop_engine
     output nb_snp_msg_t slice_l2_snp_msg
 );
 
-  nb_core_mask_t todo_q     [NB_TRACKERS];
-  nb_core_mask_t todo_d     [NB_TRACKERS];
+  nb_core_mask_t left_q     [NB_TRACKERS];
+  nb_core_mask_t left_d     [NB_TRACKERS];
   nb_trk_vec_t   op_q;
   nb_trk_vec_t   busy_q;
   nb_trk_vec_t   grant;
@@ -62,7 +62,7 @@ module nb_snoop_engine
 
   // Targets, operation and line of the chosen tracker
   assign pick = nb_trk_encode(grant);
-  assign mask = todo_q[pick];
+  assign mask = left_q[pick];
   assign line = trk_snp_line[pick];
 
   nb_trk_find_first #(
@@ -84,22 +84,22 @@ module nb_snoop_engine
 
   always_comb begin
     for (int t = 0; t < NB_TRACKERS; t++) begin
-      if (load_hit[0][t]) todo_d[t] = trk_snp_load_targets[0];
-      else if (load_hit[1][t]) todo_d[t] = trk_snp_load_targets[1];
-      else if (send && grant[t]) todo_d[t] = todo_q[t] & ~first_core;
-      else todo_d[t] = todo_q[t];
+      if (load_hit[0][t]) left_d[t] = trk_snp_load_targets[0];
+      else if (load_hit[1][t]) left_d[t] = trk_snp_load_targets[1];
+      else if (send && grant[t]) left_d[t] = left_q[t] & ~first_core;
+      else left_d[t] = left_q[t];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int t = 0; t < NB_TRACKERS; t++) todo_q[t] <= '0;
+      for (int t = 0; t < NB_TRACKERS; t++) left_q[t] <= '0;
       op_q   <= '0;
       busy_q <= '0;
     end else begin
       for (int t = 0; t < NB_TRACKERS; t++) begin
-        todo_q[t] <= todo_d[t];
-        busy_q[t] <= |todo_d[t];
+        left_q[t] <= left_d[t];
+        busy_q[t] <= |left_d[t];
         if (load_hit[0][t]) op_q[t] <= trk_snp_load_op[0];
         else if (load_hit[1][t]) op_q[t] <= trk_snp_load_op[1];
       end

@@ -1,11 +1,11 @@
 // State of all 80 trackers: records, plan progress and chain positions
 //
 // Each tracker keeps what its latest plan still asks for as pending flags,
-// one bit per tracker in a vector, and clears them as the consumers report
-// completion. A tracker asks for a pass when its data is in, when it is
-// woken, or when a retry, cleanup or data pass is due, and holds the request
-// as waiting while a predecessor on its line is in the CAM. It offers itself
-// for retirement once nothing is pending and nothing is ahead of it.
+// one bit per tracker in a vector, and clears them as completions come in.
+// A tracker asks for a pass when its data is in, when it is woken, or when a
+// retry, cleanup or data pass is due, and holds the request as waiting while
+// a predecessor on its line is in the CAM. It offers itself for retirement
+// once nothing is pending and nothing is ahead of it.
 
 module nb_trk_table
   import nb_pkg::*;

@@ -1,26 +1,38 @@
 # Nessebar-LLC slice timing constraints (units: ps)
 
-current_design nb_llc_slice
+# No current_design here, because out-of-context unit runs read this file too.
+# The flow reads the period from the clk_period line below.
+set clk_name      core_clock
+set clk_port_name clk
+set clk_period    3000
 
-set clk_period 3000
-create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 60 [get_clocks core_clock]
+create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 
-# Every port is registered on the far side by a block of the same clock. We
-# give the far side 30% of the cycle on each path, and require data to stay
-# stable 20 ps after the edge for hold.
-set io_max [expr $clk_period * 0.3]
+# Setup keeps a margin for jitter and skew before the clock tree exists. Hold
+# keeps a smaller one, because after CTS the skew is propagated.
+set_clock_uncertainty -setup 60 [get_clocks $clk_name]
+set_clock_uncertainty -hold  20 [get_clocks $clk_name]
+
+# Every port is registered on the far side by a block on the same clock. The
+# far side takes 30% of the cycle on each path, and its flop launches no
+# earlier than 20 ps after the edge and needs data held 20 ps after it.
+set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -max $io_max -clock core_clock $data_inputs
-set_input_delay  -min $io_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min [expr -$io_min] -clock core_clock [all_outputs]
+set_input_delay  -max $io_max -clock $clk_name $data_inputs
+set_input_delay  -min $io_min -clock $clk_name $data_inputs
+set_output_delay -max $io_max -clock $clk_name [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock $clk_name [all_outputs]
 
-# The asynchronous reset is released through nb_rst_sync, so only its
-# synchronized copy is timed.
-set_false_path -from [get_ports rst_n]
-
-set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# rst_n reaches only the asynchronous clear of nb_rst_sync, which asserts
+# at once and releases two edges later, so the port has no timing path. The
+# synchronized reset that every other flop uses is still timed for recovery
+# and removal. A unit run without the port skips this.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}

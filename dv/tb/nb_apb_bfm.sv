@@ -3,18 +3,18 @@
 module nb_apb_bfm
   import nb_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  output logic                     apb_slice_psel,
-  output logic                     apb_slice_penable,
-  output logic                     apb_slice_pwrite,
-  output logic [NB_APB_ADDR_W-1:0] apb_slice_paddr,
-  output logic [             31:0] apb_slice_pwdata,
-  output logic [              3:0] apb_slice_pstrb,
-  input  logic [             31:0] slice_apb_prdata,
-  input  logic                     slice_apb_pready,
-  input  logic                     slice_apb_pslverr
+    output logic                     apb_slice_psel,
+    output logic                     apb_slice_penable,
+    output logic                     apb_slice_pwrite,
+    output logic [NB_APB_ADDR_W-1:0] apb_slice_paddr,
+    output logic [             31:0] apb_slice_pwdata,
+    output logic [              3:0] apb_slice_pstrb,
+    input  logic [             31:0] slice_apb_prdata,
+    input  logic                     slice_apb_pready,
+    input  logic                     slice_apb_pslverr
 );
 
   int timeout_cycles = 2000;
@@ -36,11 +36,6 @@ module nb_apb_bfm
     apb_slice_paddr = '0;
     apb_slice_pwdata = '0;
     apb_slice_pstrb = '0;
-  end
-
-  always @(negedge rst_n) begin
-    apb_slice_psel <= 1'b0;
-    apb_slice_penable <= 1'b0;
   end
 
   // One transfer: setup phase, then access phase until PREADY
@@ -69,7 +64,7 @@ module nb_apb_bfm
         break;
       end
     end while (!(slice_apb_pready && rst_n));
-    rdata = slice_apb_prdata;
+    rdata  = slice_apb_prdata;
     slverr = slice_apb_pslverr;
     apb_slice_psel <= 1'b0;
     apb_slice_penable <= 1'b0;
@@ -109,8 +104,7 @@ module nb_apb_bfm
   else fail("setup phase not followed by access phase");
 
   access_first_setup :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(apb_slice_psel) |-> !apb_slice_penable)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(apb_slice_psel) |-> !apb_slice_penable)
   else fail("transfer began without a setup phase");
 
   access_stable :

@@ -3,53 +3,53 @@
 module nb_axi_mem
   import nb_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AW
-  input  logic                   slice_mem_awvalid,
-  output logic                   mem_slice_awready,
-  input  logic [NB_MEM_ID_W-1:0] slice_mem_awid,
-  input  nb_addr_t               slice_mem_awaddr,
-  input  logic [            7:0] slice_mem_awlen,
-  input  logic [            2:0] slice_mem_awsize,
-  input  logic [            1:0] slice_mem_awburst,
-  input  logic [            3:0] slice_mem_awcache,
-  input  logic [            2:0] slice_mem_awprot,
+    // AW
+    input  logic                       slice_mem_awvalid,
+    output logic                       mem_slice_awready,
+    input  logic     [NB_MEM_ID_W-1:0] slice_mem_awid,
+    input  nb_addr_t                   slice_mem_awaddr,
+    input  logic     [            7:0] slice_mem_awlen,
+    input  logic     [            2:0] slice_mem_awsize,
+    input  logic     [            1:0] slice_mem_awburst,
+    input  logic     [            3:0] slice_mem_awcache,
+    input  logic     [            2:0] slice_mem_awprot,
 
-  // W
-  input  logic                 slice_mem_wvalid,
-  output logic                 mem_slice_wready,
-  input  nb_data_t             slice_mem_wdata,
-  input  logic [NB_STRB_W-1:0] slice_mem_wstrb,
-  input  logic                 slice_mem_wlast,
-  input  logic                 slice_mem_wuser,
+    // W
+    input  logic                     slice_mem_wvalid,
+    output logic                     mem_slice_wready,
+    input  nb_data_t                 slice_mem_wdata,
+    input  logic     [NB_STRB_W-1:0] slice_mem_wstrb,
+    input  logic                     slice_mem_wlast,
+    input  logic                     slice_mem_wuser,
 
-  // B
-  output logic                   mem_slice_bvalid,
-  input  logic                   slice_mem_bready,
-  output logic [NB_MEM_ID_W-1:0] mem_slice_bid,
-  output logic [            1:0] mem_slice_bresp,
+    // B
+    output logic                   mem_slice_bvalid,
+    input  logic                   slice_mem_bready,
+    output logic [NB_MEM_ID_W-1:0] mem_slice_bid,
+    output logic [            1:0] mem_slice_bresp,
 
-  // AR
-  input  logic                   slice_mem_arvalid,
-  output logic                   mem_slice_arready,
-  input  logic [NB_MEM_ID_W-1:0] slice_mem_arid,
-  input  nb_addr_t               slice_mem_araddr,
-  input  logic [            7:0] slice_mem_arlen,
-  input  logic [            2:0] slice_mem_arsize,
-  input  logic [            1:0] slice_mem_arburst,
-  input  logic [            3:0] slice_mem_arcache,
-  input  logic [            2:0] slice_mem_arprot,
+    // AR
+    input  logic                       slice_mem_arvalid,
+    output logic                       mem_slice_arready,
+    input  logic     [NB_MEM_ID_W-1:0] slice_mem_arid,
+    input  nb_addr_t                   slice_mem_araddr,
+    input  logic     [            7:0] slice_mem_arlen,
+    input  logic     [            2:0] slice_mem_arsize,
+    input  logic     [            1:0] slice_mem_arburst,
+    input  logic     [            3:0] slice_mem_arcache,
+    input  logic     [            2:0] slice_mem_arprot,
 
-  // R
-  output logic                   mem_slice_rvalid,
-  input  logic                   slice_mem_rready,
-  output logic [NB_MEM_ID_W-1:0] mem_slice_rid,
-  output nb_data_t               mem_slice_rdata,
-  output logic [            1:0] mem_slice_rresp,
-  output logic                   mem_slice_rlast,
-  output logic                   mem_slice_ruser
+    // R
+    output logic                       mem_slice_rvalid,
+    input  logic                       slice_mem_rready,
+    output logic     [NB_MEM_ID_W-1:0] mem_slice_rid,
+    output nb_data_t                   mem_slice_rdata,
+    output logic     [            1:0] mem_slice_rresp,
+    output logic                       mem_slice_rlast,
+    output logic                       mem_slice_ruser
 );
 
   localparam int unsigned ID_LIMIT = NB_MSHRS;
@@ -200,15 +200,15 @@ module nb_axi_mem
   function automatic void mem_read_line(input nb_line_addr_t line, output line_data_t data,
                                         output logic [NB_BEATS-1:0] poison);
     mem_line_t value;
-    value = fetch(line);
-    data = value.data;
+    value  = fetch(line);
+    data   = value.data;
     poison = value.poison;
   endfunction
 
   function automatic void mem_write_line(input nb_line_addr_t line, input line_data_t data,
                                          input logic [NB_BEATS-1:0] poison);
     mem_line_t value;
-    value.data = data;
+    value.data   = data;
     value.poison = poison;
     memory[line] = value;
   endfunction
@@ -217,7 +217,7 @@ module nb_axi_mem
     mem_line_t value;
     int word;
     value = fetch(address[NB_ADDR_W-1:NB_LINE_OFFSET_W]);
-    word = int'(address[NB_LINE_OFFSET_W-1:3]);
+    word  = int'(address[NB_LINE_OFFSET_W-1:3]);
     return value.data[word/NB_WORDS_PER_BEAT][64*(word%NB_WORDS_PER_BEAT)+:64];
   endfunction
 
@@ -331,13 +331,14 @@ module nb_axi_mem
   endfunction
 
   // Burst attribute checks at the first cycle of each request
-  function automatic void check_attributes(string channel, logic [7:0] len, logic [2:0] size,
-                                           logic [1:0] burst, logic [3:0] cache, logic [2:0] prot,
-                                           nb_addr_t address, logic [NB_MEM_ID_W-1:0] id,
-                                           int id_limit);
+  function automatic void check_attributes(
+      string channel, logic [7:0] len, logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
+      logic [2:0] prot, nb_addr_t address, logic [NB_MEM_ID_W-1:0] id, int id_limit);
     if (len != 8'd1 || size != SIZE_32B || burst != BURST_INCR)
-      fail($sformatf("%s len %0d size %0d burst %0d, expected one 64-byte INCR line", channel, len,
-                     size, burst));
+      fail(
+          $sformatf(
+          "%s len %0d size %0d burst %0d, expected one 64-byte INCR line", channel, len, size, burst
+          ));
     if (cache != CACHE_ATTR || prot != 3'b000)
       fail($sformatf("%s cache %b prot %b", channel, cache, prot));
     if (address[NB_LINE_OFFSET_W-1:0] != '0)
@@ -359,7 +360,7 @@ module nb_axi_mem
     end
     if (candidates.size() == 0) return -1;
     if (!reorder) return candidates[0];
-    return candidates[rand_range(0, candidates.size() - 1)];
+    return candidates[rand_range(0, candidates.size()-1)];
   endfunction
 
   function automatic int pick_write();
@@ -375,7 +376,7 @@ module nb_axi_mem
     end
     if (candidates.size() == 0) return -1;
     if (!reorder) return candidates[0];
-    return candidates[rand_range(0, candidates.size() - 1)];
+    return candidates[rand_range(0, candidates.size()-1)];
   endfunction
 
   function automatic int find_read(int tag);
@@ -426,9 +427,9 @@ module nb_axi_mem
       cycle++;
       ar_fire = slice_mem_arvalid && mem_slice_arready;
       aw_fire = slice_mem_awvalid && mem_slice_awready;
-      w_fire = slice_mem_wvalid && mem_slice_wready;
-      r_fire = mem_slice_rvalid && slice_mem_rready;
-      b_fire = mem_slice_bvalid && slice_mem_bready;
+      w_fire  = slice_mem_wvalid && mem_slice_wready;
+      r_fire  = mem_slice_rvalid && slice_mem_rready;
+      b_fire  = mem_slice_bvalid && slice_mem_bready;
       ar_line = slice_mem_araddr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
       aw_line = slice_mem_awaddr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
 
@@ -440,16 +441,25 @@ module nb_axi_mem
                          slice_mem_arcache, slice_mem_arprot, slice_mem_araddr, slice_mem_arid,
                          ID_LIMIT);
         if (pending_writes.exists(ar_line))
-          fail($sformatf("AR id %0d to line %h while a write of that line awaits its B",
-                         slice_mem_arid, ar_line));
+          fail($sformatf(
+               "AR id %0d to line %h while a write of that line awaits its B",
+               slice_mem_arid,
+               ar_line
+               ));
+        foreach (reads[i])
+        if (reads[i].id == slice_mem_arid)
+          fail($sformatf("AR id %0d while that MSHR's read is outstanding", slice_mem_arid));
       end
       if (slice_mem_awvalid && !aw_waiting) begin
         check_attributes("AW", slice_mem_awlen, slice_mem_awsize, slice_mem_awburst,
                          slice_mem_awcache, slice_mem_awprot, slice_mem_awaddr, slice_mem_awid,
                          NB_WPT_ENTRIES);
         if (pending_writes.exists(aw_line))
-          fail($sformatf("AW id %0d to line %h while a write of that line awaits its B",
-                         slice_mem_awid, aw_line));
+          fail($sformatf(
+               "AW id %0d to line %h while a write of that line awaits its B",
+               slice_mem_awid,
+               aw_line
+               ));
         if (int'(slice_mem_awid) < NB_WPT_ENTRIES && awid_busy[slice_mem_awid])
           fail($sformatf("AW id %0d reused before its B", slice_mem_awid));
       end
@@ -514,7 +524,7 @@ module nb_axi_mem
       // AW and W
       if (aw_fire) begin
         write_addr_t request;
-        request.id = slice_mem_awid;
+        request.id   = slice_mem_awid;
         request.line = aw_line;
         aw_queue.push_back(request);
         if (pending_writes.exists(aw_line)) pending_writes[aw_line]++;
@@ -527,15 +537,15 @@ module nb_axi_mem
         if (slice_mem_wlast != w_beat)
           fail($sformatf("WLAST %0d on beat %0d of a two-beat burst", slice_mem_wlast, w_beat));
         if (slice_mem_wstrb != '1) fail($sformatf("partial WSTRB %h", slice_mem_wstrb));
-        beat.data = slice_mem_wdata;
-        beat.strb = slice_mem_wstrb;
+        beat.data   = slice_mem_wdata;
+        beat.strb   = slice_mem_wstrb;
         beat.poison = slice_mem_wuser;
-        beat.last = slice_mem_wlast;
+        beat.last   = slice_mem_wlast;
         w_queue.push_back(beat);
         w_beat = !w_beat;
       end
       while (aw_queue.size() > 0 && w_queue.size() >= NB_BEATS) begin
-        write_job_t job;
+        write_job_t  job;
         write_addr_t request;
         request = aw_queue.pop_front();
         job.tag = 32'(next_tag++);
@@ -566,7 +576,7 @@ module nb_axi_mem
           writes[index].committed = 1'b1;
           b_tag = int'(writes[index].tag);
           b_busy = 1'b1;
-          mem_slice_bid <= writes[index].id;
+          mem_slice_bid   <= writes[index].id;
           mem_slice_bresp <= writes[index].error ? RESP_SLVERR : RESP_OKAY;
         end
       end
@@ -578,10 +588,10 @@ module nb_axi_mem
         index = pick_read();
         if (index >= 0) begin
           logic beat;
-          beat = reads[index].beat;
-          r_tag = int'(reads[index].tag);
+          beat   = reads[index].beat;
+          r_tag  = int'(reads[index].tag);
           r_busy = 1'b1;
-          mem_slice_rid <= reads[index].id;
+          mem_slice_rid   <= reads[index].id;
           mem_slice_rlast <= beat;
           if (reads[index].error) begin
             mem_slice_rdata <= {8{rand32()}};
@@ -594,12 +604,12 @@ module nb_axi_mem
           end
         end
       end
-      mem_slice_rvalid <= r_busy;
+      mem_slice_rvalid  <= r_busy;
 
       // Ready for the next cycle
       mem_slice_arready <= !chance(ar_stall_pct);
       mem_slice_awready <= !chance(aw_stall_pct);
-      mem_slice_wready <= !hold_w && !chance(w_stall_pct);
+      mem_slice_wready  <= !hold_w && !chance(w_stall_pct);
     end
   end
 

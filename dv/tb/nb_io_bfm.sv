@@ -3,49 +3,49 @@
 module nb_io_bfm
   import nb_pkg::*;
 (
-  input logic clk,
-  input logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // AW
-  output logic                      io_slice_awvalid,
-  input  logic                      slice_io_awready,
-  output logic [    NB_IO_ID_W-1:0] io_slice_awid,
-  output nb_addr_t                  io_slice_awaddr,
-  output logic [               7:0] io_slice_awlen,
-  output logic [               2:0] io_slice_awsize,
-  output logic [               1:0] io_slice_awburst,
-  output logic [NB_IO_AWUSER_W-1:0] io_slice_awuser,
+    // AW
+    output logic                          io_slice_awvalid,
+    input  logic                          slice_io_awready,
+    output logic     [    NB_IO_ID_W-1:0] io_slice_awid,
+    output nb_addr_t                      io_slice_awaddr,
+    output logic     [               7:0] io_slice_awlen,
+    output logic     [               2:0] io_slice_awsize,
+    output logic     [               1:0] io_slice_awburst,
+    output logic     [NB_IO_AWUSER_W-1:0] io_slice_awuser,
 
-  // W
-  output logic                 io_slice_wvalid,
-  input  logic                 slice_io_wready,
-  output nb_data_t             io_slice_wdata,
-  output logic [NB_STRB_W-1:0] io_slice_wstrb,
-  output logic                 io_slice_wlast,
+    // W
+    output logic                     io_slice_wvalid,
+    input  logic                     slice_io_wready,
+    output nb_data_t                 io_slice_wdata,
+    output logic     [NB_STRB_W-1:0] io_slice_wstrb,
+    output logic                     io_slice_wlast,
 
-  // B
-  input  logic                  slice_io_bvalid,
-  output logic                  io_slice_bready,
-  input  logic [NB_IO_ID_W-1:0] slice_io_bid,
-  input  logic [           1:0] slice_io_bresp,
+    // B
+    input  logic                  slice_io_bvalid,
+    output logic                  io_slice_bready,
+    input  logic [NB_IO_ID_W-1:0] slice_io_bid,
+    input  logic [           1:0] slice_io_bresp,
 
-  // AR
-  output logic                  io_slice_arvalid,
-  input  logic                  slice_io_arready,
-  output logic [NB_IO_ID_W-1:0] io_slice_arid,
-  output nb_addr_t              io_slice_araddr,
-  output logic [           7:0] io_slice_arlen,
-  output logic [           2:0] io_slice_arsize,
-  output logic [           1:0] io_slice_arburst,
+    // AR
+    output logic                      io_slice_arvalid,
+    input  logic                      slice_io_arready,
+    output logic     [NB_IO_ID_W-1:0] io_slice_arid,
+    output nb_addr_t                  io_slice_araddr,
+    output logic     [           7:0] io_slice_arlen,
+    output logic     [           2:0] io_slice_arsize,
+    output logic     [           1:0] io_slice_arburst,
 
-  // R
-  input  logic                  slice_io_rvalid,
-  output logic                  io_slice_rready,
-  input  logic [NB_IO_ID_W-1:0] slice_io_rid,
-  input  nb_data_t              slice_io_rdata,
-  input  logic [           1:0] slice_io_rresp,
-  input  logic                  slice_io_rlast,
-  input  logic                  slice_io_ruser
+    // R
+    input  logic                      slice_io_rvalid,
+    output logic                      io_slice_rready,
+    input  logic     [NB_IO_ID_W-1:0] slice_io_rid,
+    input  nb_data_t                  slice_io_rdata,
+    input  logic     [           1:0] slice_io_rresp,
+    input  logic                      slice_io_rlast,
+    input  logic                      slice_io_ruser
 );
 
   localparam logic [1:0] BURST_FIXED = 2'b00;
@@ -137,9 +137,9 @@ module nb_io_bfm
 
   function automatic void io_set_backpressure(int aw_pct, int w_pct, int ar_pct, int b_pct,
                                               int r_pct);
-    aw_gap_pct = aw_pct;
-    w_gap_pct = w_pct;
-    ar_gap_pct = ar_pct;
+    aw_gap_pct  = aw_pct;
+    w_gap_pct   = w_pct;
+    ar_gap_pct  = ar_pct;
     b_stall_pct = b_pct;
     r_stall_pct = r_pct;
   endfunction
@@ -168,12 +168,11 @@ module nb_io_bfm
     return (base & ~(span - 1)) | ((base + nb_addr_t'(beat * BEAT_BYTES)) & (span - 1));
   endfunction
 
-  function automatic void check_burst(string kind, nb_addr_t address, int bytes,
-                                      logic [1:0] burst, int beats);
+  function automatic void check_burst(string kind, nb_addr_t address, int bytes, logic [1:0] burst,
+                                      int beats);
     if (bytes <= 0) fail($sformatf("%s of %0d bytes", kind, bytes));
     if (beats > 256) fail($sformatf("%s of %0d beats", kind, beats));
-    if (burst == BURST_INCR &&
-        (address >> 12) != ((address + nb_addr_t'(bytes) - 1) >> 12))
+    if (burst == BURST_INCR && (address >> 12) != ((address + nb_addr_t'(bytes) - 1) >> 12))
       fail($sformatf("%s at %h of %0d bytes crosses 4 KiB", kind, address, bytes));
     if (burst == BURST_WRAP && !(beats inside {2, 4, 8, 16}))
       fail($sformatf("%s WRAP of %0d beats", kind, beats));
@@ -207,8 +206,7 @@ module nb_io_bfm
       entry.last = beat == beats - 1;
       for (int lane = 0; lane < BEAT_BYTES; lane++) begin
         int offset;
-        if (burst == BURST_INCR)
-          offset = beat * BEAT_BYTES + lane - int'(address[BEAT_SHIFT-1:0]);
+        if (burst == BURST_INCR) offset = beat * BEAT_BYTES + lane - int'(address[BEAT_SHIFT-1:0]);
         else offset = beat * BEAT_BYTES + lane;
         if (offset >= 0 && offset < bytes) begin
           entry.data[8*lane+:8] = data[offset];
@@ -396,11 +394,17 @@ module nb_io_bfm
           key = longint'(ticket) * 512 + longint'(beat);
           read_data[key] = slice_io_rdata;
           read_poison[key] = slice_io_ruser;
-          read_resp[ticket] = (beat == 0) ? slice_io_rresp : worse(read_resp[ticket], slice_io_rresp);
+          read_resp[ticket] = (beat == 0) ? slice_io_rresp :
+              worse(read_resp[ticket], slice_io_rresp);
           read_wait[index].received++;
           if (slice_io_rlast != (read_wait[index].received == read_wait[index].beats))
-            fail($sformatf("RLAST %0d on beat %0d of %0d for id %0d", slice_io_rlast, beat + 1,
-                           read_wait[index].beats, slice_io_rid));
+            fail($sformatf(
+                 "RLAST %0d on beat %0d of %0d for id %0d",
+                 slice_io_rlast,
+                 beat + 1,
+                 read_wait[index].beats,
+                 slice_io_rid
+                 ));
           if (read_wait[index].received == read_wait[index].beats) begin
             read_done[ticket] = 1'b1;
             read_wait.delete(index);
@@ -421,8 +425,9 @@ module nb_io_bfm
       io_slice_awvalid <= aw_busy;
 
       // W beats follow their own burst's AW
-      if (!w_busy && w_queue.size() > 0 && int'(w_queue[0].burst_seq) < aw_accepted &&
-          !chance(w_gap_pct)) begin
+      if (!w_busy && w_queue.size() > 0 && int'(w_queue[0].burst_seq) < aw_accepted && !chance(
+              w_gap_pct
+          )) begin
         io_slice_wdata <= w_queue[0].data;
         io_slice_wstrb <= w_queue[0].strb;
         io_slice_wlast <= w_queue[0].last;
@@ -440,8 +445,8 @@ module nb_io_bfm
       end
       io_slice_arvalid <= ar_busy;
 
-      io_slice_bready <= !chance(b_stall_pct);
-      io_slice_rready <= !chance(r_stall_pct);
+      io_slice_bready  <= !chance(b_stall_pct);
+      io_slice_rready  <= !chance(r_stall_pct);
     end
   end
 

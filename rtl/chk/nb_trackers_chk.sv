@@ -1,12 +1,4 @@
 // Assertions on the tracker file, attached to nb_trackers with bind
-//
-// Line rule checked here: among the trackers in the CAM for one line exactly
-// one is unblocked (the head), and every other one is blocked behind a
-// predecessor on that line. Two of them may both be working (neither waiting
-// for a pass) only when one is a WBB that is pinned as a forwarding source,
-// drains its data to memory or the data array, or was created at P4 and put
-// at the head. Work outstanding at retirement is tracked here from the port
-// handshakes, apart from the design's own flags.
 
 module nb_trackers_chk
   import nb_pkg::*;
@@ -99,7 +91,8 @@ module nb_trackers_chk
 );
 
   // ---------------------------------------------------------------------
-  // Shadows built from port handshakes
+  // Shadows built from port handshakes, so that work outstanding at
+  // retirement is judged apart from the design's own flags
 
   nb_trk_vec_t         dat_exp_q;
   nb_trk_vec_t         rsp_exp_q;
@@ -115,7 +108,7 @@ module nb_trackers_chk
   nb_trk_t             fwd_of_q     [NB_TRACKERS];
   nb_trk_vec_t         created_p4_q;
   nb_trk_vec_t         drains_q;
-  nb_core_mask_t       snp_todo_q   [NB_TRACKERS];
+  nb_core_mask_t       snp_left_q   [NB_TRACKERS];
   nb_core_mask_t       snp_out_q    [NB_TRACKERS];
   logic          [3:0] pipe_age_q   [NB_TRACKERS];
 
@@ -155,7 +148,7 @@ module nb_trackers_chk
       drains_q     <= '0;
       for (int t = 0; t < NB_TRACKERS; t++) begin
         fwd_of_q[t]   <= '0;
-        snp_todo_q[t] <= '0;
+        snp_left_q[t] <= '0;
         snp_out_q[t]  <= '0;
         pipe_age_q[t] <= '0;
       end
@@ -174,7 +167,7 @@ module nb_trackers_chk
           rd_ok_q[t]    <= plan.mem_read;
           copy_exp_q[t] <= plan.fwd_valid;
           owner_q[t]    <= plan.snoop_owner;
-          snp_todo_q[t] <= plan.snoop_targets;
+          snp_left_q[t] <= plan.snoop_targets;
           drains_q[t]   <= plan.mem_write || plan.bank_write || plan.mem_write_if_dirty;
         end
         if (alloc_hit) created_p4_q[t] <= 1'b1;
@@ -210,7 +203,7 @@ module nb_trackers_chk
           end
         end
         if (snp_fire && slice_l2_snp_msg.trk == nb_trk_t'(t)) begin
-          snp_todo_q[t][slice_l2_snp_msg.core] <= 1'b0;
+          snp_left_q[t][slice_l2_snp_msg.core] <= 1'b0;
           snp_out_q[t][slice_l2_snp_msg.core]  <= 1'b1;
         end
         if (p1_fwd && p1_id_q == nb_trk_t'(t)) begin
@@ -228,7 +221,12 @@ module nb_trackers_chk
   end
 
   // ---------------------------------------------------------------------
-  // Line rule and chains
+  // Line rule and chains. Among the trackers in the CAM for one line exactly
+  // one is unblocked (the head), and every other one is blocked behind a
+  // predecessor on that line. Two of them may both be working (neither
+  // waiting for a pass) only when one is a WBB that is pinned as a forwarding
+  // source, drains its data to memory or the data array, or was created at P4
+  // and put at the head.
 
   logic line_rule_ok;
   logic chain_ok;
@@ -285,7 +283,7 @@ module nb_trackers_chk
                     !fwd_hold[t] && !in_pipe[t] && !pass_req[t] && !waiting[t] &&
                     !dat_exp_q[t] && !dat_out_q[t] && !rsp_exp_q[t] && !wr_out_q[t] &&
                     !rd_out_q[t] && !copy_exp_q[t] && !copy_out_q[t] &&
-                    snp_todo_q[t] == '0 && snp_out_q[t] == '0 && !fwd_wait_q[t]);
+                    snp_left_q[t] == '0 && snp_out_q[t] == '0 && !fwd_wait_q[t]);
     a_pass_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) pipe_age_q[t] <= 4'd5);
   end
@@ -411,7 +409,7 @@ module nb_trackers_chk
     copy_fire |-> copy_exp_q[trk_lb_copy_dst] && pinned[trk_lb_copy_src]);
   a_snp_asks :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_fire |-> snp_todo_q[slice_l2_snp_msg.trk][slice_l2_snp_msg.core] &&
+    snp_fire |-> snp_left_q[slice_l2_snp_msg.trk][slice_l2_snp_msg.core] &&
                  busy[slice_l2_snp_msg.trk] &&
                  slice_l2_snp_msg.line == line[slice_l2_snp_msg.trk]);
 

@@ -1,15 +1,15 @@
 // Unit test of nb_trackers against a tracker model kept in the testbench
-//
-// The testbench plays the arbiter, the tag pipe, the ingress, the memory port,
-// the egress, the data array, the line buffer and the L2s. Its model keeps
-// every tracker's record, plan progress and the chain of every line as a
-// queue in arrival order, predicts the CAM answers, pass requests, views and
-// headers exactly, and checks every DUT decision (slot loads, SNPs,
-// retirements) against what the model allows at that cycle.
 
 module tb_trackers;
   import nb_pkg::*;
   import nb_trk_pkg::*;
+
+  // The testbench plays the arbiter, the tag pipe, the ingress, the memory
+  // port, the egress, the data array, the line buffer and the L2s. Its model
+  // keeps every tracker's record and plan progress and the chain of every line
+  // as a queue in arrival order. It predicts the CAM answers, pass requests,
+  // views and headers exactly, and checks every decision of the DUT (slot
+  // loads, SNPs, retirements) against what the model allows in that cycle.
 
   localparam int unsigned Watchdog = 400000;
   localparam int unsigned Lines = 64;
@@ -280,7 +280,7 @@ module tb_trackers;
     bit              dpass_cond;
     bit              cleanup;
     bit              dirty;
-    nb_core_mask_t   snp_todo;
+    nb_core_mask_t   snp_left;
     nb_core_mask_t   snp_wait;
     bit              pinned;
     bit              fwd_hold;
@@ -333,7 +333,7 @@ module tb_trackers;
       m[t].dpass_cond  = 1'b0;
       m[t].cleanup     = 1'b0;
       m[t].dirty       = 1'b0;
-      m[t].snp_todo    = '0;
+      m[t].snp_left    = '0;
       m[t].snp_wait    = '0;
       m[t].pinned      = 1'b0;
       m[t].fwd_hold    = 1'b0;
@@ -358,7 +358,7 @@ module tb_trackers;
     endfunction
 
     function bit snoops_done(int t);
-      return m[t].snp_todo == '0 && m[t].snp_wait == '0;
+      return m[t].snp_left == '0 && m[t].snp_wait == '0;
     endfunction
 
     function bit data_ready(int t);
@@ -1582,7 +1582,7 @@ module tb_trackers;
       want_wr[t]   = md.want_wr(t);
       want_rd[t]   = md.want_rd(t);
       want_copy[t] = md.want_copy(t);
-      want_snp[t]  = md.m[t].snp_todo != '0;
+      want_snp[t]  = md.m[t].snp_left != '0;
       if (dat_load[t]) begin
         if (!want_dat[t]) tb_util::fail($sformatf("DAT loaded for %0d, which does not ask", t));
         exp_dat_valid  = 1'b1;
@@ -1634,7 +1634,7 @@ module tb_trackers;
       int c;
       t = int'(u_dut.snp_sent_id);
       c = int'(u_dut.snp_sent_core);
-      if (!md.m[t].snp_todo[c])
+      if (!md.m[t].snp_left[c])
         tb_util::fail($sformatf("SNP to core %0d for %0d, not in its targets", c, t));
       exp_snp_valid = 1'b1;
       exp_snp = '{
@@ -1694,7 +1694,7 @@ module tb_trackers;
     md.m[t].bank_wr     = plan.bank_write;
     md.m[t].dpass_need  = md.m[t].dpass_need || plan.data_pass;
     md.m[t].dpass_cond  = md.m[t].dpass_cond || plan.data_pass_if_dirty;
-    md.m[t].snp_todo    = plan.snoop_targets;
+    md.m[t].snp_left    = plan.snoop_targets;
     md.m[t].snp_wait    = '0;
     if (plan.own_llc) begin
       md.m[t].own.own_llc = 1'b1;
@@ -1869,7 +1869,7 @@ module tb_trackers;
       int c;
       t = int'(u_dut.snp_sent_id);
       c = int'(u_dut.snp_sent_core);
-      md.m[t].snp_todo[c] = 1'b0;
+      md.m[t].snp_left[c] = 1'b0;
       md.m[t].snp_wait[c] = 1'b1;
       snps_sent++;
     end

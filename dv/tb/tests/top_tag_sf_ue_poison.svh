@@ -1,0 +1,80 @@
+// A double-bit error in an LLC tag way and in an SF way: the way is
+// invalidated, the row gets a damaged mark, later reads in the set that take
+// their data from memory come back poisoned, the error is counted and
+// interrupts, and after the marks are cleared reads are clean again.
+
+task automatic clear_damage();
+  logic [31:0] status;
+  int polls;
+  reg_write(NB_DAMAGE_CTRL, 32'h1);
+  polls = 0;
+  do begin
+    reg_read(NB_DAMAGE_STATUS, status);
+    polls++;
+    if (polls > 2000) tb_fail("damaged-mark clear never finished");
+  end while (status[2]);
+  tb_check(status[1:0] == 2'b00, "damage status not zero after the clear");
+endtask
+
+task automatic top_tag_sf_ue_poison();
+  nb_addr_t lines[$];
+  logic [63:0] value;
+  logic poison;
+  logic [31:0] register_value;
+  int set;
+  int sf_set;
+
+  wait_init();
+  // Poison is the expected answer here, so the scoreboard must accept it
+  u_l2.l2_set_poison_allowed(1'b1);
+  if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
+  reg_write(NB_IRQ_ENABLE, 32'h7);
+
+  // LLC tag: line 0 sits clean in the LLC, its way is damaged, and the read
+  // of line 1 finds the error. The test does not rely on whether the read
+  // that finds the error is itself poisoned.
+  set = 140;
+  for (int tag = 0; tag < 4; tag++) lines.push_back(llc_line(set, tag, 6));
+  load_expect(0, lines[0], memory_word(lines[0]), "line before tag error");
+  l2_evict(0, lines[0]);
+  wait_quiet();
+  inject_llc_tag_ue(lines[0]);
+  l2_load(1, lines[1], value, poison);
+  wait_quiet();
+  reg_read(NB_ERR_TAG_UE, register_value);
+  tb_check(register_value == 1, $sformatf("NB_ERR_TAG_UE %0d after one damaged way", register_value
+           ));
+  reg_read(NB_DAMAGE_STATUS, register_value);
+  tb_check(register_value[0], "LLC damaged mark not reported");
+  reg_read(NB_IRQ_STATUS, register_value);
+  tb_check(register_value[IRQ_TAG_UE], "no TAG_UE interrupt status");
+  tb_check(slice_irq, "interrupt not raised for an enabled TAG_UE");
+  expect_poison(2, lines[0], 1'b1, "line whose tag way was lost");
+  expect_poison(3, lines[2], 1'b1, "other miss in the damaged set");
+  clear_damage();
+  expect_poison(4, lines[3], 1'b0, "miss after the marks were cleared");
+
+  // SF: core 5 and 6 share line 0 of an SF set, its SF way is damaged, and a
+  // read of line 1 finds the error
+  lines.delete();
+  sf_set = 2 * 150 + 1;
+  for (int tag = 0; tag < 4; tag++) lines.push_back(sf_line(sf_set, tag, 6));
+  l2_load(5, lines[0], value, poison);
+  l2_load(6, lines[0], value, poison);
+  wait_quiet();
+  inject_sf_ue(lines[0]);
+  l2_load(7, lines[1], value, poison);
+  wait_quiet();
+  reg_read(NB_ERR_SF_UE, register_value);
+  tb_check(register_value == 1, $sformatf("NB_ERR_SF_UE %0d after one damaged way", register_value
+           ));
+  reg_read(NB_DAMAGE_STATUS, register_value);
+  tb_check(register_value[1], "SF damaged mark not reported");
+  reg_read(NB_IRQ_STATUS, register_value);
+  tb_check(register_value[IRQ_SF_UE], "no SF_UE interrupt status");
+  expect_poison(8, lines[2], 1'b1, "line with no SF entry in the damaged SF set");
+  clear_damage();
+  expect_poison(9, lines[3], 1'b0, "miss after the marks were cleared");
+  reg_write(NB_IRQ_STATUS, 32'h7);
+  reg_write(NB_IRQ_ENABLE, 32'h0);
+endtask

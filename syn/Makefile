@@ -1,0 +1,74 @@
+# Synthesis and layout of the slice through the OpenROAD flow
+
+ROOT      := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+FLOW_HOME ?= /opt/orfs/flow
+SYN_BUILD ?= $(ROOT)/build/syn
+NUM_CORES ?= 4
+NICE      ?= nice -n 10
+PYTHON    ?= python3
+
+ORFS = $(NICE) $(MAKE) --no-print-directory -C $(FLOW_HOME) NUM_CORES=$(NUM_CORES)
+
+# Stage summary
+# report.tcl runs inside the flow's own OpenROAD environment, so it sees the
+# same libraries, corners and SDC as the step it reports on.
+define report
+	NB_STAGE=$(2) NB_REPORT=$(1)/$(3) \
+	  $(ORFS) DESIGN_CONFIG=$(4) WORK_HOME=$(1) $(5) \
+	  run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=nb_report_$(2)
+	$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py --max-bits 4096 \
+	  $(1)/results/asap7/$(6)/base/mem.json >> $(1)/$(3)
+endef
+
+.PHONY: synth pnr unit
+
+# Full size, synthesis and slow-corner timing
+SYNTH_WORK := $(SYN_BUILD)/synth
+
+synth:
+	$(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) LLC_SETS=2048 synth
+	$(call report,$(SYNTH_WORK),synth,synth_report.txt,$(ROOT)/syn/config.mk,LLC_SETS=2048,nb_llc_slice)
+	@echo "report: $(SYNTH_WORK)/synth_report.txt"
+
+# 256 KiB slice, full flow to a routed design
+# The layout runs for hours, so it works on its own copy of rtl/ and syn/,
+# and later edits in the tree cannot reach a run in progress.
+PNR_WORK := $(SYN_BUILD)/pnr
+PNR_CONFIG := $(PNR_WORK)/src/syn/config.mk
+
+pnr:
+	mkdir -p $(PNR_WORK)/src
+	rm -rf $(PNR_WORK)/src/rtl $(PNR_WORK)/src/syn
+	cp -rp $(ROOT)/rtl $(ROOT)/syn $(PNR_WORK)/src/
+	$(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) LLC_SETS=256 synth
+	cp $(PNR_WORK)/results/asap7/nb_llc_slice/base/1_2_yosys.v $(PNR_WORK)/nb_llc_slice_256.v
+	$(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) LLC_SETS=256 finish
+	$(call report,$(PNR_WORK),final,pnr_report.txt,$(PNR_CONFIG),LLC_SETS=256,nb_llc_slice)
+	@echo "netlist: $(PNR_WORK)/nb_llc_slice_256.v"
+	@echo "report: $(PNR_WORK)/pnr_report.txt"
+
+# One unit out of context, synthesis and slow-corner timing
+# Example: make -C syn unit UNIT=nb_issue_arb
+#          UNIT_FILES="rtl/nb_pkg.sv rtl/nb_issue_arb.sv"
+# UNIT_PARAMS sets the unit's parameters ("DEPTH 512 WIDTH 835"), UNIT_TAG
+# names the run when one unit is built at several sizes, and
+# UNIT_STAGE=finish carries the unit on to a routed layout.
+UNIT        ?=
+UNIT_FILES  ?=
+UNIT_PARAMS ?=
+UNIT_TAG    ?= $(UNIT)
+UNIT_STAGE  ?= synth
+UNIT_WORK   := $(SYN_BUILD)/unit/$(UNIT_TAG)
+UNIT_VARS    = NB_TOP=$(UNIT) NB_FILELIST=$(UNIT_WORK)/unit.f NB_PARAMS="$(UNIT_PARAMS)"
+
+unit:
+	@test -n "$(UNIT)" -a -n "$(UNIT_FILES)" || { echo "set UNIT and UNIT_FILES"; exit 1; }
+	mkdir -p $(UNIT_WORK)
+	printf '%s\n' $(UNIT_FILES) > $(UNIT_WORK)/unit.f
+	$(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(UNIT_WORK) $(UNIT_VARS) synth
+	$(call report,$(UNIT_WORK),synth,synth_report.txt,$(ROOT)/syn/config.mk,$(UNIT_VARS),$(UNIT))
+ifeq ($(UNIT_STAGE),finish)
+	$(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(UNIT_WORK) $(UNIT_VARS) finish
+	$(call report,$(UNIT_WORK),final,pnr_report.txt,$(ROOT)/syn/config.mk,$(UNIT_VARS),$(UNIT))
+endif
+	@echo "reports: $(UNIT_WORK)/*_report.txt"

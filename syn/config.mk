@@ -1,0 +1,58 @@
+# OpenROAD flow config for nb_llc_slice on ASAP7
+
+NB_ROOT := $(realpath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Size and top
+# LLC_SETS is 2048 for the full slice and 256 for the layout build. A unit
+# run replaces the top, its parameters and the file list.
+LLC_SETS    ?= 2048
+NB_TOP      ?= nb_llc_slice
+NB_PARAMS   ?= LLC_SETS $(LLC_SETS)
+NB_FILELIST ?= $(NB_ROOT)/rtl/nb_llc.f
+
+export PLATFORM           = asap7
+export DESIGN_NAME        = $(NB_TOP)
+export DESIGN_NICKNAME    = $(NB_TOP)
+export VERILOG_TOP_PARAMS = $(NB_PARAMS)
+
+# Sources
+# The .f file names paths from the repository root. The macro blackboxes
+# are added here because only synthesis instantiates them.
+NB_LISTED     := $(filter %.sv %.v,$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(NB_FILELIST)))
+NB_BLACKBOXES := $(sort $(wildcard $(NB_ROOT)/rtl/asap7/*.sv))
+
+export VERILOG_FILES   = $(addprefix $(NB_ROOT)/,$(NB_LISTED)) \
+                         $(filter-out $(addprefix $(NB_ROOT)/,$(NB_LISTED)),$(NB_BLACKBOXES))
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE        = $(NB_ROOT)/syn/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# Macros
+# Every macro that nb_ram_sp and nb_ram_1r1w can tile with is listed, so a
+# change of array size never needs a change here.
+NB_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28 \
+            fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(NB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(NB_MACROS),$(LIB_DIR)/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macro views have one corner, so they join both standard-cell corners.
+# They are listed after the cells, because the first Liberty file read sets
+# the SDC units (ps).
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+export MACRO_PLACE_HALO  = 2 2

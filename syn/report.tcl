@@ -1,0 +1,149 @@
+# Timing, cell and macro summary of one flow stage (NB_STAGE synth or final)
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(NB_STAGE)
+set out_name $::env(NB_REPORT)
+
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # Before placement the synchronized reset is one unbuffered net to every
+  # flop, so we time data pins only and leave recovery and removal to the
+  # layout.
+  set sta_recovery_removal_checks_enabled 0
+} elseif {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    error "no extracted parasitics in $spef"
+  }
+  read_spef $spef
+} else {
+  error "NB_STAGE must be synth or final"
+}
+
+set out [open $out_name w]
+
+proc line {text} {
+  global out
+  puts $out $text
+}
+
+proc section {title} {
+  line ""
+  line "== $title"
+}
+
+# Run an OpenSTA report into the summary file
+proc sta_into {args} {
+  global out out_name
+  close $out
+  {*}$args >> $out_name
+  set out [open $out_name a]
+}
+
+line "design $::env(DESIGN_NAME), stage $stage, parameters {$::env(VERILOG_TOP_PARAMS)}"
+foreach clock [all_clocks] {
+  line "clock [get_name $clock] period [get_property $clock period] ps"
+}
+
+# Worst slack per corner
+section "worst slack (ps)"
+line [format "%-6s %12s %12s %12s %12s" corner setup_wns setup_tns hold_wns hold_tns]
+foreach corner $::env(CORNERS) {
+  line [format "%-6s %12.1f %12.1f %12.1f %12.1f" $corner \
+    [sta::worst_slack -scene $corner -max] \
+    [sta::total_negative_slack -scene $corner -max] \
+    [sta::worst_slack -scene $corner -min] \
+    [sta::total_negative_slack -scene $corner -min]]
+}
+
+section "violations"
+line "setup endpoints [sta::endpoint_violation_count max]"
+line "hold endpoints [sta::endpoint_violation_count min]"
+line "max slew [sta::max_slew_violation_count]"
+line "max capacitance [sta::max_capacitance_violation_count]"
+
+# Worst paths
+section "ten worst setup paths, WC, start and end points"
+sta_into report_checks -path_delay max -scenes WC -group_path_count 10 \
+  -endpoint_path_count 1 -format summary
+section "ten worst setup paths between registers and macros, WC"
+sta_into report_checks -path_delay max -scenes WC -group_path_count 10 \
+  -endpoint_path_count 1 -format summary \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]
+section "worst setup path, WC"
+sta_into report_checks -path_delay max -scenes WC -fields {fanout cap slew} \
+  -digits 1
+section "ten worst hold paths, BC"
+sta_into report_checks -path_delay min -scenes BC -group_path_count 10 \
+  -endpoint_path_count 1 -format summary
+
+# Cells and macros
+set block [ord::get_db_block]
+set total 0
+set macro_total 0
+set flops 0
+set latches {}
+array set macro_count {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [$master getName]
+  if {[$master isBlock]} {
+    incr macro_total
+    if {[info exists macro_count($name)]} {
+      incr macro_count($name)
+    } else {
+      set macro_count($name) 1
+    }
+  } elseif {[regexp {^(DHL|DLL)} $name]} {
+    lappend latches [$inst getName]
+  } elseif {[regexp {^(DFF|ASYNC_DFF|SDF)} $name]} {
+    incr flops
+  }
+  if {![$master isFiller] && ![$master isEndCap] && [$master getType] ne "CORE_WELLTAP"} {
+    incr total
+  }
+}
+
+section "cells"
+line "cells (without fill, tap and endcap) $total"
+line "flops $flops"
+line "latches [llength $latches]"
+foreach latch [lrange $latches 0 19] {
+  line "  latch $latch"
+}
+line "macros $macro_total"
+foreach name [lsort [array names macro_count]] {
+  line [format "  %-20s %5d" $name $macro_count($name)]
+}
+
+# Routing and DRC
+if {$stage eq "final"} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] in {POWER GROUND}} {
+      continue
+    }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+      continue
+    }
+    if {[$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  section "routing"
+  line "nets without routing $unrouted"
+  set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $drc_file]} {
+    error "no router DRC report in $drc_file"
+  }
+  set drc_text [read [open $drc_file]]
+  line "router DRC violations [regexp -all -line {^\s*violation type:} $drc_text]"
+}
+
+line ""
+line "== inferred memories (flow check, arrays over 4096 bits fail synthesis)"
+close $out

@@ -57,9 +57,54 @@ always has twice as many sets.
 
 ## Status
 
-Features that work today, measured results and known issues are listed below.
-A figure names the make target that produced it.
+The coherent main path is built end to end with plain SRRIP: REQ, WB, SNPRSP
+and ACK intake with credits, the P0 arbiter, the tag pipeline (LLC tags and
+SF rows read in parallel, SECDED on both, SRRIP and SF victim choice, busy-way
+masks, the decision table for reads, upgrades, write-backs, notices,
+back-invalidations, cleanup and data passes), the 48 MSHRs and 32 WBBs with
+the hazard CAM, wait chains and read-after-write forwarding, the snoop engine,
+the four data banks with SECDED and poison, the line buffers, the AXI4 memory
+port with its write-pending table, the DAT and RSP egress, and the APB
+registers for identification, status, errors and caps.
+
+Not built yet: learning counters and the verdict sideband (the port is held
+idle), dead-hint bypass decisions beyond what the allocation table does with
+the dead flag, partitions and occupancy, the AXI4 I/O slave and stash
+(its ports are held idle), atomics, maintenance (range, set/way and full
+flush), the damaged-mark clear, the patrol scrubber, `make synth` and
+`make pnr`.
+
+### Measured results
+
+| Figure | Target | Measured | Make target (test) |
+|---|---|---|---|
+| Unloaded hit latency, REQ to first DAT | at most 12 cycles | 10 cycles in every bank | `make test` (top_hit_latency) |
+| Random hits over all banks | at least 90% of a line every two cycles | 100% | `make test` (top_hit_bandwidth) |
+| AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
+| AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
+
+All figures are at `LLC_SETS=256` in Verilator. No timing, area or layout
+figure exists yet, because `make synth` and `make pnr` have not been run.
 
 ### Known issues
 
-See the list at the end of this file.
+Tests that fail today stay in `make test` and are listed, with their reasons,
+in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
+
+| Issue | Reason |
+|---|---|
+| top_random_16core, top_reset_under_traffic | after the L2s write everything back, a few lines whose dirty copy is in the LLC compare with beat 1 flagged as poisoned; the fault is not located yet |
+| top_r4_forward_wake | memory ends with the older line after a forwarded read and a second write of the line; the fault is not located yet |
+| top_tag_sf_ue_poison | not passing at the last full run; see the known-issues file |
+| top_r1_mem_write_order, top_r15_reset_axi_busy | need the AXI I/O slave, which is not built (the snoop part of top_r1 passes) |
+| top_r3_llc_victim_busy | needs atomics and stash, which are not built |
+| top_r8_poison_wb | needs the full flush, which is not built |
+| Full flush under traffic, R7 and R9 tests | maintenance and partitions are not built, so top_r7_final_flush, top_flush_under_traffic and top_r9_partition_change are not written |
+| End-of-test memory check | without the full flush, tests compare memory with the dirty LLC copies laid over it through the backdoor, not memory alone after a flush as the requirements ask |
+| Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
+| `NB_DAMAGE_CTRL.CLEAR` | has no effect; clearing the damaged marks needs a walk of every row that is not built |
+| CI time | `make lint test elab` takes longer than the ten minutes aimed at, mostly building the top-level testbench |
+| Unit test build time | unit testbench builds take 30 to 100 s each on a loaded machine, above the 30 s aimed at |
+| Timing | no synthesis timing has been run; the P1 CAM and outcome path, the P3 victim and tag compare, and the data bank issue cycle are the paths we expect to be tight |
+| Formal, coverage, mutants | not started; they join CI once every unit runs at the top level |
+
