@@ -9,9 +9,11 @@ to R18 are that review. Rows S1 to S4 come from a second review of later
 changes to the architecture. Each row gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it.
 
-Tests are ``make test`` targets unless the row says otherwise. A test marked
-"not yet written" does not exist in the repository yet, and a run marked "not
-yet run" has not been made.
+Tests are run by ``make test`` unless the row says otherwise, and the state
+given is that of the last full run. A test marked "not yet written" does not
+exist in the repository yet, and a run marked "not yet run" has not been made.
+A failing test stays in ``make test`` and is listed in
+``dv/tests/cases/known_issues.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +34,7 @@ yet run" has not been made.
      - A tracker retires only after its last W beat. The memory port keeps a
        write-pending table from AW to B, and any AR or AW for a pending line
        waits for that B.
-     - ``top_r1_mem_write_order`` (not yet written)
+     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes, its I/O and atomic parts need units not built)
    * - R2
      - A fill for line X is outstanding in a full SF set when a ReadShared of
        Y in the same set picks X's entry as victim. The back-invalidation
@@ -41,8 +43,8 @@ yet run" has not been made.
      - Serious
      - Every tracker records the LLC and SF ways it owns. Victim choice skips
        those ways, and retries when all are taken.
-     - ``top_r2_sf_victim_busy`` (not yet written). Formal property that the
-       SF never drops a holder (not yet run).
+     - ``top_r2_sf_victim_busy`` (passes). Formal property that the SF never
+       drops a holder (not yet run).
    * - R3
      - An atomic hits way 5 and waits for the owner's data. A write-back of
        another line in the same set takes way 5 as victim, and the atomic's
@@ -51,7 +53,7 @@ yet run" has not been made.
      - Serious
      - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
        passes skip owned ways and come back to them.
-     - ``top_r3_llc_victim_busy`` (not yet written)
+     - ``top_r3_llc_victim_busy`` (fails, known issue: needs atomics and stash, not built)
    * - R4
      - A dead dirty write-back drains to memory from a WBB. A ReadShared
        takes the line from the WBB, writes it and retires. A later ReadShared
@@ -61,7 +63,7 @@ yet run" has not been made.
      - The successor of a forwarded read is woken only after both the read
        and the WBB have retired, and the memory port orders writes of one
        line (R1).
-     - ``top_r4_forward_wake`` (not yet written)
+     - ``top_r4_forward_wake`` (passed in the last full run after one unexplained failure; listed as a known issue)
    * - R5
      - The I/O master writes a payload that core d holds in S, then a
        descriptor, with one AWID. The descriptor's stash lands and d reads it
@@ -70,7 +72,7 @@ yet run" has not been made.
      - Serious
      - A write with the same AWID takes effect only after the previous one
        has every snoop answer and its data in place.
-     - ``top_r5_io_same_id_order`` (not yet written)
+     - ``top_r5_io_same_id_order`` (not yet written, the I/O port is not built)
    * - R6
      - The sample-set rule looked at address bits [7:0]. Bits [5:0] are the
        line offset, so it could not pick 16 sets in 1024, and L2s would treat
@@ -79,7 +81,7 @@ yet run" has not been made.
      - A set is a sample set when set-index bits [7:2] repeat bits [1:0]
        three times. That gives four sets in every 256, one per bank, at both
        sizes.
-     - Unit test ``tb_sample_set`` (not yet written)
+     - Unit test ``tb_sample_set`` (passes)
    * - R7
      - During the final flush, a back-invalidation returns dirty data that
        allocates into a way the flush has already cleaned. The flush reports
@@ -89,7 +91,7 @@ yet run" has not been made.
      - Back-invalidations started by maintenance never allocate, and while a
        flush runs no dirty data stays in the LLC. Done waits for the B of
        every write.
-     - ``top_r7_final_flush`` (not yet written)
+     - ``top_r7_final_flush`` (not yet written, maintenance is not built)
    * - R8
      - A double-bit error returns a line poisoned to a core, which later
        writes it back. The WB channel had no poison, so the LLC stored it
@@ -97,7 +99,7 @@ yet run" has not been made.
      - Serious
      - Per-beat poison on WB and SNPRSP data, kept through the line buffers,
        the data array's poison pattern and WUSER.
-     - ``top_r8_poison_wb`` (not yet written)
+     - ``top_r8_poison_wb`` (fails, known issue: needs the full flush, not built)
    * - R9
      - Partition 2's limit is lowered, or its mask moved to other ways.
        Every allocation replaces one of its own lines, so its occupancy never
@@ -106,7 +108,7 @@ yet run" has not been made.
      - Such a write starts a reclaim walk that cleans and invalidates the
        partition's lines outside its mask, and inside it while over the
        limit.
-     - ``top_r9_partition_change`` (not yet written)
+     - ``top_r9_partition_change`` (not yet written, partitions are not built)
    * - R10
      - The first pipeline stage did arbitration, the address mux, an
        80-entry CAM and the chain link in one cycle, about 4.1 ns against a
@@ -115,8 +117,8 @@ yet run" has not been made.
      - Arbitration uses registered readiness. The CAM, the set-conflict check
        and the link move to the next stage beside the SRAM read. A conflict
        squashes the slot.
-     - ``make synth`` timing report (not yet run). ``top_hit_latency`` (not
-       yet written).
+     - ``make synth`` timing report (not yet run). ``top_hit_latency``
+       (passes, 10 cycles).
    * - R11
      - On a store-miss stream each fill brings a dirty eviction. With WBBs
        held until B, about 30 WBBs were needed to drain, more than the 28
@@ -125,32 +127,33 @@ yet run" has not been made.
      - Serious
      - The write-pending table of R1 lets a WBB free at its last W beat, so
        a WBB lives about a dozen cycles. The count of 32 stands.
-     - ``top_r11_mem_bandwidth`` (not yet written)
+     - ``top_r11_mem_bandwidth`` (passes, R channel 99.9% busy on read misses
+       and 99.7% on store misses)
    * - R12
      - A tag double-bit error destroys the partition ID, so the occupancy
        count either leaks or is taken from the wrong partition.
      - Minor
      - No decrement on a tag double-bit error. A reclaim walk or a full
        flush recounts.
-     - ``top_r12_tag_ue_occupancy`` (not yet written)
+     - ``top_r12_tag_ue_occupancy`` (not yet written, partitions are not built)
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
      - n = 8 when E4 is zero, so a class is dead only with evictions and no
        hits.
-     - Unit test ``tb_learn`` (not yet written)
+     - Unit test ``tb_learn`` (not yet written, learning is not built)
    * - R14
      - A data double-bit error was logged again on every read and scrub of
        the line.
      - Minor
      - The beat is rewritten with the poison pattern, which is not logged.
-     - Unit test ``tb_data_array`` (not yet written)
+     - Unit test ``tb_data_array`` (passes)
    * - R15
      - A slice reset in mid-burst left the memory controller and the I/O
        master with half-done AXI transfers.
      - Minor
      - The memory controller and the I/O master share the slice's reset.
-     - ``top_r15_reset_axi_busy`` (not yet written)
+     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port, not built)
    * - R16
      - At the pnr size the slice keeps all its logic, 60,000 to 80,000
        cells, above the 40,000 cells that route as one block here.
@@ -179,7 +182,7 @@ yet run" has not been made.
      - Serious
      - The WBB is pinned until the copy has read both beats. It can neither
        retire nor be reused before.
-     - ``top_fwd_pin_wbb`` (not yet written)
+     - ``top_fwd_pin_wbb`` (passes)
    * - S2
      - An UpgradeGrant needed no CompAck, so its tracker retired at once. A
        later snoop for the line could reach the L2 ahead of the grant and
@@ -187,7 +190,7 @@ yet run" has not been made.
      - Serious
      - UpgradeGrant carries the tracker ID and the tracker stays live until
        the L2's CompAck.
-     - ``top_upgrade_grant_compack`` (not yet written)
+     - ``top_upgrade_grant_compack`` (passes)
    * - S3
      - A full flush under traffic reported done while dirty data that
        arrived during the flush was still only in the LLC, or still on its
@@ -195,7 +198,7 @@ yet run" has not been made.
      - Serious
      - The LLC is walked before the SF. While a flush runs, every dirty
        result goes to memory and none allocates dirty. Done waits for every B.
-     - ``top_flush_under_traffic`` (not yet written)
+     - ``top_flush_under_traffic`` (not yet written, maintenance is not built)
    * - S4
      - A double-bit error in an LLC tag way or an SF way invalidated the
        entry, and later reads of lines it covered got stale data from memory
@@ -204,4 +207,4 @@ yet run" has not been made.
      - The row gets a damaged mark. While it is set, reads in that set that
        miss the damaged array and get no owner data return poison. Software
        or a full flush clears the marks.
-     - ``top_tag_sf_ue_poison`` (not yet written)
+     - ``top_tag_sf_ue_poison`` (fails at the mark clear, which is not built; listed as a known issue)

@@ -4,9 +4,8 @@ const
   CORE_COUNT: 3;
   LINE_COUNT: 2;
   CHAIN_DEPTH: 6;
-  L2_OPS: 3;
   BUSY_OPS: 3;
-  ATOMICS: false;
+  ATOMICS: true;
 
   -- Data is tracked as freshness: a copy is CURRENT when it holds the latest
   -- write of its line. Every new write ages all other copies to STALE.
@@ -1302,33 +1301,17 @@ end;
 
 -- L2 caches
 
-function Busy(c: Core): boolean;
+-- An L2 has one request or eviction per line at a time
+function Idle(c: Core; l: Line): boolean;
 begin
-  return exists l: Line do l2[c][l].pending | l2[c][l].eb end;
-end;
-
--- Each L2 has one request or eviction outstanding, and at most L2_OPS
--- L2s have one at the same time.
-function Idle(c: Core): boolean;
-var n: 0..CORE_COUNT;
-begin
-  if Busy(c) then
-    return false;
-  end;
-  n := 0;
-  for o: Core do
-    if Busy(o) then
-      n := n + 1;
-    end;
-  end;
-  return n < L2_OPS;
+  return !l2[c][l].pending & !l2[c][l].eb;
 end;
 
 ruleset c: Core; l: Line do
 
   ruleset op: ReqOp do
     rule "L2 request"
-      ops_left > 0 & Idle(c) &
+      ops_left > 0 & Idle(c, l) &
       (op = REQ_UPG -> l2[c][l].st = MESI_S) &
       (op != REQ_UPG -> l2[c][l].st = MESI_I) &
       (op = REQ_AMO -> ATOMICS)
@@ -1356,7 +1339,7 @@ ruleset c: Core; l: Line do
 
   ruleset notice: boolean; dead: boolean do
     rule "L2 evict"
-      ops_left > 0 & l2[c][l].st != MESI_I & Idle(c) &
+      ops_left > 0 & l2[c][l].st != MESI_I & Idle(c, l) &
       (notice -> (!dead & l2[c][l].st != MESI_M)) &
       (!notice & l2[c][l].st != MESI_M -> !dead)
     ==>

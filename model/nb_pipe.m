@@ -8,6 +8,7 @@ const
   WBB_RESERVE: 1;
   TRK_COUNT: 5;
   WPT_COUNT: 2;
+  BUSY_OPS: 3;
 
   -- A data beat is STALE or holds the latest write of line l, encoded l + 1.
   -- Beats are kept apart so that a buffer reused in mid-copy shows up.
@@ -187,6 +188,9 @@ var
   -- memory port and memory
   wpt: array [WptId] of WptEntry;
   mem: array [Line] of LineData;
+
+  -- operations the L2s may still start before the slice is next idle
+  ops_left: 0..BUSY_OPS;
 
 
 -- Helpers
@@ -1043,7 +1047,7 @@ begin
 end;
 
 
-startstate
+procedure ResetIdle();
 begin
   for c: Core do
     for l: Line do
@@ -1089,6 +1093,72 @@ begin
   for w: WptId do
     undefine wpt[w];
     wpt[w].valid := false;
+  end;
+  ops_left := BUSY_OPS;
+end;
+
+-- Any idle and consistent state: the L2s hold line held in st0 and st1
+-- (an exclusive holder alone), the LLC way is empty or holds either line,
+-- dirty only when no L2 holds it.
+ruleset held: Line; st0: Mesi; st1: Mesi; llc_pick: 0..4 do
+  startstate "idle slice"
+  var other: Line;
+  begin
+    ResetIdle();
+    other := 1 - held;
+    l2[0][held].st := st0;
+    if st0 = MESI_E | st0 = MESI_M then
+      l2[1][held].st := MESI_I;
+    elsif st1 = MESI_E | st1 = MESI_M then
+      l2[1][held].st := MESI_I;
+    else
+      l2[1][held].st := st1;
+    end;
+    for c: Core do
+      if l2[c][held].st != MESI_I then
+        l2[c][held].data := Current(held);
+      end;
+    end;
+    if l2[0][held].st != MESI_I | l2[1][held].st != MESI_I then
+      sf.valid := true;
+      sf.line := held;
+      for c: Core do
+        sf.pres[c] := l2[c][held].st != MESI_I;
+      end;
+      sf.excl := l2[0][held].st = MESI_E | l2[0][held].st = MESI_M;
+    end;
+    if l2[0][held].st = MESI_M then
+      mem[held][0] := STALE;
+      mem[held][1] := STALE;
+    end;
+    switch llc_pick
+    case 1, 2:
+      llc.valid := true;
+      llc.line := held;
+      llc.dirty := llc_pick = 2 & !sf.valid;
+      for b: Beat do
+        if l2[0][held].st = MESI_M then
+          llc_data[b] := STALE;
+        else
+          llc_data[b] := Current(held);
+        end;
+      end;
+      if llc.dirty then
+        mem[held][0] := STALE;
+        mem[held][1] := STALE;
+      end;
+    case 3, 4:
+      llc.valid := true;
+      llc.line := other;
+      llc.dirty := llc_pick = 4;
+      for b: Beat do
+        llc_data[b] := Current(other);
+      end;
+      if llc.dirty then
+        mem[other][0] := STALE;
+        mem[other][1] := STALE;
+      end;
+    end;
   end;
 end;
 
@@ -1189,6 +1259,29 @@ begin
 end;
 
 
+-- The slice is idle: nothing in flight anywhere
+function SliceIdle(): boolean;
+begin
+  return !p1.valid & !p2.valid & !p3.valid & !p4.valid & !p5.valid &
+    (forall t: TrkId do !trk[t].valid end) &
+    (forall w: WptId do !wpt[w].valid end) &
+    forall c: Core do
+      !l2_req[c].valid & !req_q[c].valid & !ack_ch[c].valid &
+      forall l: Line do
+        !l2[c][l].eb & !wb_q[c][l].valid & !snp_ch[c][l].valid &
+        !wback_ch[c][l]
+      end
+    end;
+end;
+
+rule "slice idle"
+  ops_left < BUSY_OPS & SliceIdle()
+==>
+begin
+  ops_left := BUSY_OPS;
+end;
+
+
 -- L2 caches: one request or eviction at a time
 
 function L2Idle(c: Core): boolean;
@@ -1200,9 +1293,10 @@ end;
 ruleset c: Core; l: Line do
 
   rule "L2 ReadShared"
-    l2[c][l].st = MESI_I & L2Idle(c)
+    ops_left > 0 & l2[c][l].st = MESI_I & L2Idle(c)
   ==>
   begin
+    ops_left := ops_left - 1;
     l2_req[c].valid := true;
     l2_req[c].line := l;
     l2_req[c].got_beat0 := false;
@@ -1222,9 +1316,11 @@ ruleset c: Core; l: Line do
 
   ruleset dead: boolean do
     rule "L2 evict"
-      l2[c][l].st != MESI_I & L2Idle(c) & (dead -> l2[c][l].st = MESI_M)
+      ops_left > 0 & l2[c][l].st != MESI_I & L2Idle(c) &
+      (dead -> l2[c][l].st = MESI_M)
     ==>
     begin
+      ops_left := ops_left - 1;
       l2[c][l].eb := true;
       l2[c][l].eb_live := true;
       l2[c][l].eb_excl := l2[c][l].st != MESI_S;

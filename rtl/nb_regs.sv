@@ -155,10 +155,13 @@ module nb_regs
         kind_hits[NB_ERR_DATA_UE] = kind_hits[NB_ERR_DATA_UE] + 8'(dat_reg_err_ue_words[bank]);
       end
     end
-    kind_hits[NB_ERR_TAG_CE] = 8'(pipe_reg_err_cnt_p4.tag_ce);
-    kind_hits[NB_ERR_TAG_UE] = 8'(pipe_reg_err_cnt_p4.tag_ue);
-    kind_hits[NB_ERR_SF_CE]  = 8'(pipe_reg_err_cnt_p4.sf_ce);
-    kind_hits[NB_ERR_SF_UE]  = 8'(pipe_reg_err_cnt_p4.sf_ue);
+    // The pipe's counts are meaningful only with its event valid
+    if (pipe_reg_err_valid_p4) begin
+      kind_hits[NB_ERR_TAG_CE] = 8'(pipe_reg_err_cnt_p4.tag_ce);
+      kind_hits[NB_ERR_TAG_UE] = 8'(pipe_reg_err_cnt_p4.tag_ue);
+      kind_hits[NB_ERR_SF_CE]  = 8'(pipe_reg_err_cnt_p4.sf_ce);
+      kind_hits[NB_ERR_SF_UE]  = 8'(pipe_reg_err_cnt_p4.sf_ue);
+    end
   end
 
   // First event of the cycle in source order
@@ -240,11 +243,11 @@ module nb_regs
       llc_mark_count_q <= '0;
       sf_mark_count_q  <= '0;
     end else begin
-      if (pipe_reg_err_cnt_p4.llc_mark_set) begin
+      if (pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.llc_mark_set) begin
         llc_marked_q <= 1'b1;
         if (llc_mark_count_q != 16'hFFFF) llc_mark_count_q <= llc_mark_count_q + 16'd1;
       end
-      if (pipe_reg_err_cnt_p4.sf_mark_set) begin
+      if (pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.sf_mark_set) begin
         sf_marked_q <= 1'b1;
         if (sf_mark_count_q != 16'hFFFF) sf_mark_count_q <= sf_mark_count_q + 16'd1;
       end

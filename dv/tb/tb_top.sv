@@ -594,59 +594,127 @@ module tb_top
 
   function automatic void print_transfers(logic [31:0] now);
     if (l2_slice_req_valid && slice_l2_req_ready)
-      $display("%0d REQ core %0d txn %0d op %0d addr %h", now, l2_slice_req_msg.core,
-               l2_slice_req_msg.txn, l2_slice_req_msg.op, l2_slice_req_msg.addr);
+      $display(
+          "%0d REQ core %0d txn %0d op %0d addr %h",
+          now,
+          l2_slice_req_msg.core,
+          l2_slice_req_msg.txn,
+          l2_slice_req_msg.op,
+          l2_slice_req_msg.addr
+      );
     if (l2_slice_wb_valid && slice_l2_wb_ready)
-      $display("%0d WB core %0d txn %0d op %0d line %h dirty %0d cls %0d dead %0d poison %0d last %0d",
-               now, l2_slice_wb_msg.core, l2_slice_wb_msg.txn, l2_slice_wb_msg.op,
-               l2_slice_wb_msg.line, l2_slice_wb_msg.dirty, l2_slice_wb_msg.cls,
-               l2_slice_wb_msg.dead, l2_slice_wb_msg.poison, l2_slice_wb_msg.last);
+      $display(
+          "%0d WB core %0d txn %0d op %0d line %h dirty %0d cls %0d dead %0d poison %0d last %0d",
+          now,
+          l2_slice_wb_msg.core,
+          l2_slice_wb_msg.txn,
+          l2_slice_wb_msg.op,
+          l2_slice_wb_msg.line,
+          l2_slice_wb_msg.dirty,
+          l2_slice_wb_msg.cls,
+          l2_slice_wb_msg.dead,
+          l2_slice_wb_msg.poison,
+          l2_slice_wb_msg.last
+      );
     if (l2_slice_snprsp_valid && slice_l2_snprsp_ready)
-      $display("%0d SNPRSP core %0d trk %0d shared %0d data %0d dirty %0d last %0d", now,
-               l2_slice_snprsp_msg.core, l2_slice_snprsp_msg.trk, l2_slice_snprsp_msg.final_shared,
-               l2_slice_snprsp_msg.has_data, l2_slice_snprsp_msg.dirty, l2_slice_snprsp_msg.last);
+      $display(
+          "%0d SNPRSP core %0d trk %0d shared %0d data %0d dirty %0d last %0d",
+          now,
+          l2_slice_snprsp_msg.core,
+          l2_slice_snprsp_msg.trk,
+          l2_slice_snprsp_msg.final_shared,
+          l2_slice_snprsp_msg.has_data,
+          l2_slice_snprsp_msg.dirty,
+          l2_slice_snprsp_msg.last
+      );
     if (l2_slice_ack_valid && slice_l2_ack_ready)
       $display("%0d ACK core %0d trk %0d", now, l2_slice_ack_msg.core, l2_slice_ack_msg.trk);
     if (slice_l2_snp_valid && l2_slice_snp_ready)
-      $display("%0d SNP core %0d trk %0d op %0d line %h", now, slice_l2_snp_msg.core,
-               slice_l2_snp_msg.trk, slice_l2_snp_msg.op, slice_l2_snp_msg.line);
+      $display(
+          "%0d SNP core %0d trk %0d op %0d line %h",
+          now,
+          slice_l2_snp_msg.core,
+          slice_l2_snp_msg.trk,
+          slice_l2_snp_msg.op,
+          slice_l2_snp_msg.line
+      );
     if (slice_l2_rsp_valid && l2_slice_rsp_ready)
-      $display("%0d RSP core %0d txn %0d trk %0d op %0d dirty %0d", now, slice_l2_rsp_msg.core,
-               slice_l2_rsp_msg.txn, slice_l2_rsp_msg.trk, slice_l2_rsp_msg.op,
-               slice_l2_rsp_msg.dirty);
+      $display(
+          "%0d RSP core %0d txn %0d trk %0d op %0d dirty %0d",
+          now,
+          slice_l2_rsp_msg.core,
+          slice_l2_rsp_msg.txn,
+          slice_l2_rsp_msg.trk,
+          slice_l2_rsp_msg.op,
+          slice_l2_rsp_msg.dirty
+      );
     if (slice_l2_dat_valid && l2_slice_dat_ready)
-      $display("%0d DAT core %0d txn %0d trk %0d op %0d state %0d c4 %0d poison %0d last %0d data %h",
-               now, slice_l2_dat_msg.core, slice_l2_dat_msg.txn, slice_l2_dat_msg.trk,
-               slice_l2_dat_msg.op, slice_l2_dat_msg.state, slice_l2_dat_msg.c4,
-               slice_l2_dat_msg.poison, slice_l2_dat_msg.last, slice_l2_dat_msg.data[63:0]);
+      $display(
+          "%0d DAT core %0d txn %0d trk %0d op %0d state %0d c4 %0d poison %0d last %0d data %h",
+          now,
+          slice_l2_dat_msg.core,
+          slice_l2_dat_msg.txn,
+          slice_l2_dat_msg.trk,
+          slice_l2_dat_msg.op,
+          slice_l2_dat_msg.state,
+          slice_l2_dat_msg.c4,
+          slice_l2_dat_msg.poison,
+          slice_l2_dat_msg.last,
+          slice_l2_dat_msg.data[63:0]
+      );
     if (slice_mem_arvalid && mem_slice_arready)
       $display("%0d AR id %0d addr %h", now, slice_mem_arid, slice_mem_araddr);
     if (slice_mem_awvalid && mem_slice_awready)
       $display("%0d AW id %0d addr %h", now, slice_mem_awid, slice_mem_awaddr);
     if (slice_mem_wvalid && mem_slice_wready)
-      $display("%0d W last %0d poison %0d data %h", now, slice_mem_wlast, slice_mem_wuser,
-               slice_mem_wdata[63:0]);
+      $display(
+          "%0d W last %0d poison %0d data %h",
+          now,
+          slice_mem_wlast,
+          slice_mem_wuser,
+          slice_mem_wdata[63:0]
+      );
     if (mem_slice_bvalid && slice_mem_bready)
       $display("%0d B id %0d resp %0d", now, mem_slice_bid, mem_slice_bresp);
     if (mem_slice_rvalid && slice_mem_rready)
-      $display("%0d R id %0d last %0d resp %0d data %h", now, mem_slice_rid, mem_slice_rlast,
-               mem_slice_rresp, mem_slice_rdata[63:0]);
+      $display(
+          "%0d R id %0d last %0d resp %0d data %h",
+          now,
+          mem_slice_rid,
+          mem_slice_rlast,
+          mem_slice_rresp,
+          mem_slice_rdata[63:0]
+      );
     if (io_slice_awvalid && slice_io_awready)
-      $display("%0d IO AW id %0d addr %h len %0d burst %0d user %h", now, io_slice_awid,
-               io_slice_awaddr, io_slice_awlen, io_slice_awburst, io_slice_awuser);
+      $display(
+          "%0d IO AW id %0d addr %h len %0d burst %0d user %h",
+          now,
+          io_slice_awid,
+          io_slice_awaddr,
+          io_slice_awlen,
+          io_slice_awburst,
+          io_slice_awuser
+      );
     if (io_slice_wvalid && slice_io_wready)
       $display("%0d IO W last %0d strb %h", now, io_slice_wlast, io_slice_wstrb);
     if (slice_io_bvalid && io_slice_bready)
       $display("%0d IO B id %0d resp %0d", now, slice_io_bid, slice_io_bresp);
     if (io_slice_arvalid && slice_io_arready)
-      $display("%0d IO AR id %0d addr %h len %0d", now, io_slice_arid, io_slice_araddr,
-               io_slice_arlen);
+      $display(
+          "%0d IO AR id %0d addr %h len %0d", now, io_slice_arid, io_slice_araddr, io_slice_arlen
+      );
     if (slice_io_rvalid && io_slice_rready)
-      $display("%0d IO R id %0d last %0d resp %0d", now, slice_io_rid, slice_io_rlast,
-               slice_io_rresp);
+      $display(
+          "%0d IO R id %0d last %0d resp %0d", now, slice_io_rid, slice_io_rlast, slice_io_rresp
+      );
     if (apb_slice_psel && apb_slice_penable && slice_apb_pready)
-      $display("%0d APB %s addr %h data %h", now, apb_slice_pwrite ? "write" : "read",
-               apb_slice_paddr, apb_slice_pwrite ? apb_slice_pwdata : slice_apb_prdata);
+      $display(
+          "%0d APB %s addr %h data %h",
+          now,
+          apb_slice_pwrite ? "write" : "read",
+          apb_slice_paddr,
+          apb_slice_pwrite ? apb_slice_pwdata : slice_apb_prdata
+      );
     if (slice_l2_verdict_valid) $display("%0d VERDICT %h", now, slice_l2_verdict);
   endfunction
 
@@ -1037,6 +1105,20 @@ module tb_top
   task automatic scoreboard_memory_check();
     u_l2.u_sb.sb_check_memory();
   endtask
+
+  // Errors injected by a test poison data the scoreboard cannot foresee
+  function automatic void scoreboard_allow_poison(input bit on);
+    u_l2.u_sb.sb_set_poison_allowed(on);
+  endfunction
+
+  function automatic void scoreboard_add_poison(input nb_addr_t address,
+                                                input logic [NB_BEATS-1:0] beats);
+    logic [NB_BEATS*NB_DATA_W-1:0] data;
+    logic [NB_BEATS-1:0] poison;
+    if (!u_l2.u_sb.sb_golden_line(line_of(address), data, poison))
+      tb_fail($sformatf("scoreboard has no record of %h", address));
+    u_l2.u_sb.sb_set_golden_line(line_of(address), data, poison | beats);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Helpers for the tests
@@ -1693,35 +1775,44 @@ module tb_top
     end
   endtask
 
-  // Memory after a final flush must hold every word's last value
-  function automatic void owner_compare_memory();
-    int mismatches;
-    mismatches = 0;
-    foreach (owner_base[key]) begin
-      logic [63:0] expected;
-      logic [63:0] actual;
-      nb_addr_t address;
-      address = nb_addr_t'(key);
-      expected = (owner_count[key] >= owner_floor[key]) ?
-          store_value(owner_of[key], owner_count[key], address) : owner_base[key];
-      actual = memory_word(address);
-      if (actual !== expected || u_mem.mem_read_poison(address)) begin
-        if (mismatches < 8)
-          $display(
-              "memory %h holds %h (poison %0d), expected %h",
-              address,
-              actual,
-              u_mem.mem_read_poison(
-                  address
-              ),
-              expected
-          );
-        mismatches++;
-      end
-    end
-    if (mismatches != 0)
-      tb_fail($sformatf("%0d words differ in memory after the flush", mismatches));
+  function automatic logic [63:0] owner_expected(nb_addr_t address);
+    longint key;
+    key = longint'(address);
+    if (owner_count[key] >= owner_floor[key])
+      return store_value(owner_of[key], owner_count[key], address);
+    return owner_base[key];
   endfunction
+
+  // After the traffic every word must read back as its last value, whichever
+  // core reads it. Core c reads the lines whose index is c modulo 16.
+  task automatic owner_final_reads();
+    for (int core = 0; core < NB_CORES; core++) begin
+      fork
+        automatic int reader = core;
+        for (int index = reader; index < owner_lines(); index += NB_CORES) begin
+          for (int word = 0; word < 8; word++) begin
+            nb_addr_t address;
+            logic [63:0] value;
+            logic poison;
+            address = owner_line(index) + nb_addr_t'(8 * word);
+            l2_load(reader, address, value, poison);
+            if (value !== owner_expected(address) || poison)
+              tb_fail($sformatf(
+                      "final read by core %0d of %h returned %h (poison %0d), expected %h",
+                      reader,
+                      address,
+                      value,
+                      poison,
+                      owner_expected(
+                          address
+                      )
+                      ));
+          end
+        end
+      join_none
+    end
+    wait fork;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Tests

@@ -1,7 +1,7 @@
-// Each flow of the specification once: ReadShared with no holder, with an
+// Each flow of the interface once: ReadShared with no holder, with an
 // owner and with sharers, ReadUnique, Upgrade from a sharer and from a core
 // invalidated in a race, dirty and clean WriteBack, EvictNotice and a stale
-// WriteBack, then a full flush and a memory comparison.
+// WriteBack, then final reads and a memory comparison by the scoreboard.
 
 // The DAT or RSP answer of a core's last request to a line, checked against
 // the flow tables

@@ -18,6 +18,8 @@ task automatic top_r4_forward_wake();
   nb_addr_t line_address;
   logic [63:0] first_value;
   logic [63:0] second_value;
+  logic [63:0] low_word;
+  logic [63:0] high_word;
   logic [NB_VERDICT_W-1:0] verdict;
   longint start;
   longint forwarded_at;
@@ -84,6 +86,14 @@ task automatic top_r4_forward_wake();
   tb_check(
       count_mem(1'b1, line_of(line_address), start) == 2, $sformatf(
       "%0d memory writes of the line, expected 2", count_mem(1'b1, line_of(line_address), start)));
-  tb_check(memory_word(line_address) == first_value && memory_word(line_address + 8
-           ) == second_value, "memory does not hold the newer line after both writes");
+  low_word  = memory_word(line_address);
+  high_word = memory_word(line_address + 8);
+  if (low_word != first_value || high_word != second_value)
+    tb_fail($sformatf(
+            "memory holds %h %h after both writes, expected %h %h",
+            low_word,
+            high_word,
+            first_value,
+            second_value
+            ));
 endtask

@@ -71,6 +71,7 @@ task automatic top_r8_poison_wb();
   l2_evict(4, error_line);
   wait_quiet();
   inject_data_ue(error_line);
+  scoreboard_add_poison(error_line, 2'b01);
   poison_journey(error_line, 4, "data double-bit error");
   reg_read(NB_ERR_DATA_UE, count);
   tb_check(count == 1, $sformatf("NB_ERR_DATA_UE %0d after one injected word", count));
@@ -79,6 +80,7 @@ task automatic top_r8_poison_wb();
 
   // AXI read error poisons both beats
   u_mem.mem_inject_read_error(line_of(axi_line), 1'b1);
+  scoreboard_add_poison(axi_line, 2'b11);
   expect_poison(8, axi_line, 1'b1, "AXI read error, beat 0");
   expect_poison(8, axi_line + 32, 1'b1, "AXI read error, beat 1");
   u_mem.mem_inject_read_error(line_of(axi_line), 1'b0);

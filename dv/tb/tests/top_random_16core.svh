@@ -1,7 +1,8 @@
 // Sixteen cores load and store at random over a few sets, more lines than
 // the SF and LLC ways hold, with backpressure on every channel and random
 // memory latency and order. Then the L2 models' own random traffic runs in
-// another region. A final flush must leave memory equal to the model.
+// another region. Every word is read back as its last value, and memory with
+// the dirty LLC copies laid over it must equal the scoreboard's record.
 
 task automatic top_random_16core();
   int sets[$];
@@ -40,7 +41,13 @@ task automatic top_random_16core();
   end
   wait fork;
 
-  // Final flush and comparison
+  // Final reads, flush and comparison
+  owner_final_reads();
+  l2_flush_all();
+  wait_quiet();
+
+  // Again from the LLC, where the flushed lines now sit
+  owner_final_reads();
   l2_flush_all();
   wait_quiet();
   u_mem.mem_set_backpressure(0, 0, 0, 0, 0);

@@ -1,6 +1,7 @@
 // Reset in the middle of random sixteen-core traffic, a request presented
-// during the walk and taken in its last cycle, more traffic, and a final
-// flush that must leave memory equal to the model.
+// during the walk and taken in its last cycle, more traffic, final reads of
+// every word, and memory with the dirty LLC copies laid over it compared with
+// the scoreboard's record.
 
 task automatic top_reset_under_traffic();
   int sets[$];
@@ -57,6 +58,12 @@ task automatic top_reset_under_traffic();
     join_none
   end
   wait fork;
+  owner_final_reads();
+  l2_flush_all();
+  wait_quiet();
+
+  // Again from the LLC, where the flushed lines now sit
+  owner_final_reads();
   l2_flush_all();
   wait_quiet();
   u_mem.mem_set_backpressure(0, 0, 0, 0, 0);

@@ -1,7 +1,8 @@
 // A double-bit error in an LLC tag way and in an SF way: the way is
 // invalidated, the row gets a damaged mark, later reads in the set that take
 // their data from memory come back poisoned, the error is counted and
-// interrupts, and after the marks are cleared reads are clean again.
+// interrupts, and after the marks are cleared reads are clean again. The
+// poison checks are this test's own, so the scoreboard lets poison through.
 
 task automatic clear_damage();
   logic [31:0] status;
@@ -14,6 +15,21 @@ task automatic clear_damage();
     if (polls > 2000) tb_fail("damaged-mark clear never finished");
   end while (status[2]);
   tb_check(status[1:0] == 2'b00, "damage status not zero after the clear");
+endtask
+
+// One injected error counts once. The count is read again later, with the
+// slice idle, so that a count that keeps rising is told apart in the report.
+task automatic check_error_count(input logic [NB_APB_ADDR_W-1:0] address, input string name);
+  logic [31:0] first;
+  logic [31:0] second;
+  reg_read(address, first);
+  wait_cycles(100);
+  reg_read(address, second);
+  if (first != 1 || second != 1)
+    tb_fail(
+        $sformatf(
+        "%s reads %0d, then %0d 100 idle cycles later, after one damaged way", name, first, second
+        ));
 endtask
 
 task automatic top_tag_sf_ue_poison();
@@ -29,6 +45,7 @@ task automatic top_tag_sf_ue_poison();
   u_l2.l2_set_poison_allowed(1'b1);
   if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
   reg_write(NB_IRQ_ENABLE, 32'h7);
+  scoreboard_allow_poison(1'b1);
 
   // LLC tag: line 0 sits clean in the LLC, its way is damaged, and the read
   // of line 1 finds the error. The test does not rely on whether the read
@@ -41,9 +58,7 @@ task automatic top_tag_sf_ue_poison();
   inject_llc_tag_ue(lines[0]);
   l2_load(1, lines[1], value, poison);
   wait_quiet();
-  reg_read(NB_ERR_TAG_UE, register_value);
-  tb_check(register_value == 1, $sformatf("NB_ERR_TAG_UE %0d after one damaged way", register_value
-           ));
+  check_error_count(NB_ERR_TAG_UE, "NB_ERR_TAG_UE");
   reg_read(NB_DAMAGE_STATUS, register_value);
   tb_check(register_value[0], "LLC damaged mark not reported");
   reg_read(NB_IRQ_STATUS, register_value);
@@ -65,9 +80,7 @@ task automatic top_tag_sf_ue_poison();
   inject_sf_ue(lines[0]);
   l2_load(7, lines[1], value, poison);
   wait_quiet();
-  reg_read(NB_ERR_SF_UE, register_value);
-  tb_check(register_value == 1, $sformatf("NB_ERR_SF_UE %0d after one damaged way", register_value
-           ));
+  check_error_count(NB_ERR_SF_UE, "NB_ERR_SF_UE");
   reg_read(NB_DAMAGE_STATUS, register_value);
   tb_check(register_value[1], "SF damaged mark not reported");
   reg_read(NB_IRQ_STATUS, register_value);
@@ -77,4 +90,5 @@ task automatic top_tag_sf_ue_poison();
   expect_poison(9, lines[3], 1'b0, "miss after the marks were cleared");
   reg_write(NB_IRQ_STATUS, 32'h7);
   reg_write(NB_IRQ_ENABLE, 32'h0);
+  scoreboard_allow_poison(1'b0);
 endtask

@@ -94,8 +94,8 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Issue | Reason |
 |---|---|
 | top_random_16core, top_reset_under_traffic | after the L2s write everything back, a few lines whose dirty copy is in the LLC compare with beat 1 flagged as poisoned; the fault is not located yet |
-| top_r4_forward_wake | memory ends with the older line after a forwarded read and a second write of the line; the fault is not located yet |
-| top_tag_sf_ue_poison | not passing at the last full run; see the known-issues file |
+| top_r4_forward_wake | failed once with memory holding the older line after a forwarded read and a second write of the line, then passed; kept listed until that failure is explained |
+| top_tag_sf_ue_poison | counts and poisoned reads pass; the test then clears the damaged marks, and that clear is not built |
 | top_r1_mem_write_order, top_r15_reset_axi_busy | need the AXI I/O slave, which is not built (the snoop part of top_r1 passes) |
 | top_r3_llc_victim_busy | needs atomics and stash, which are not built |
 | top_r8_poison_wb | needs the full flush, which is not built |
