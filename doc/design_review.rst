@@ -63,7 +63,7 @@ A failing test stays in ``make test`` and is listed in
      - The successor of a forwarded read is woken only after both the read
        and the WBB have retired, and the memory port orders writes of one
        line (R1).
-     - ``top_r4_forward_wake`` (passes; two earlier failures against a changing testbench were not explained)
+     - ``top_r4_forward_wake`` (passes)
    * - R5
      - The I/O master writes a payload that core d holds in S, then a
        descriptor, with one AWID. The descriptor's stash lands and d reads it

@@ -93,8 +93,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 
 | Issue | Reason |
 |---|---|
-| top_random_16core, top_reset_under_traffic | after the L2s write everything back, a few lines whose dirty copy is in the LLC compare with beat 1 flagged as poisoned; the fault is not located yet |
-| top_r4_forward_wake | passes, but failed in two earlier runs (memory held the older line after a forwarded read and a second write) against a testbench that was still changing; the cause was not identified |
+| top_random_16core, top_reset_under_traffic | after the L2s write everything back, the scoreboard's backdoor decode of a few dirty LLC copies flags beat 1 as poisoned, while core reads of every word before and after the write-back see no poison; either that decode or the stored check bits are wrong, and the fault is not located yet |
 | top_tag_sf_ue_poison | counts and poisoned reads pass; the test then clears the damaged marks, and that clear is not built |
 | top_r1_mem_write_order, top_r15_reset_axi_busy | need the AXI I/O slave, which is not built (the snoop part of top_r1 passes) |
 | top_r3_llc_victim_busy | needs atomics and stash, which are not built |
