@@ -80,7 +80,6 @@ type
     dirty: boolean;
     dead: boolean;
     grant: Mesi;
-    dat_beat: BeatCount;
     responded: boolean;
     ack_wait: boolean;
     mem_write: boolean;
@@ -107,8 +106,6 @@ type
   L2Req: record
     valid: boolean;
     line: Line;
-    got_beat0: boolean;
-    beat0: Value;
   end;
 
   ReqQueue: record
@@ -258,9 +255,6 @@ begin
       AgeValue(wb_q[c][l].data);
     end;
     AgeValue(snprsp_ch[c][l].data);
-    if l2_req[c].valid & l2_req[c].line = l then
-      AgeValue(l2_req[c].beat0);
-    end;
   end;
   for t: TrkId do
     if trk[t].valid & trk[t].line = l then
@@ -774,28 +768,25 @@ begin
       -- DAT, one beat a cycle
       elsif trk[t].kind = OP_RS & trk[t].phase = PH_LIVE & trk[t].has_data &
             trk[t].snoops = 0 & !trk[t].responded then
-        if trk[t].dat_beat = 0 then
-          l2_req[trk[t].core].got_beat0 := true;
-          l2_req[trk[t].core].beat0 := trk[t].data[0];
-          trk[t].dat_beat := 1;
-        else
-          -- last beat: the L2 takes the line and queues CompAck
-          assert l2_req[trk[t].core].valid & l2_req[trk[t].core].line = l &
-                 l2_req[trk[t].core].got_beat0 "DAT beat 1 without a request";
-          assert l2_req[trk[t].core].beat0 = Current(l) & trk[t].data[1] = Current(l)
-                 "read returned a stale value";
-          l2[trk[t].core][l].st := trk[t].grant;
-          l2[trk[t].core][l].data := Current(l);
-          undefine l2_req[trk[t].core];
-          l2_req[trk[t].core].valid := false;
-          ack_ch[trk[t].core].valid := true;
-          ack_ch[trk[t].core].trk := t;
-          if trk[t].grant = MESI_M then
-            trk[t].dirty := false;
-          end;
-          trk[t].dat_beat := 2;
-          trk[t].responded := true;
-          trk[t].ack_wait := true;
+        -- both beats in one step: the L2 takes the line and queues CompAck
+        assert l2_req[trk[t].core].valid & l2_req[trk[t].core].line = l
+               "DAT without a request";
+        assert trk[t].data[0] = Current(l) & trk[t].data[1] = Current(l)
+               "read returned a stale value";
+        l2[trk[t].core][l].st := trk[t].grant;
+        l2[trk[t].core][l].data := Current(l);
+        undefine l2_req[trk[t].core];
+        l2_req[trk[t].core].valid := false;
+        ack_ch[trk[t].core].valid := true;
+        ack_ch[trk[t].core].trk := t;
+        if trk[t].grant = MESI_M then
+          trk[t].dirty := false;
+        end;
+        trk[t].responded := true;
+        trk[t].ack_wait := true;
+        undefine trk[t].grant;
+        if !trk[t].mem_write then
+          undefine trk[t].data;
         end;
       end;
 
@@ -1282,6 +1273,14 @@ begin
 end;
 
 
+procedure Store(c: Core; l: Line);
+begin
+  NewWrite(l);
+  l2[c][l].st := MESI_M;
+  l2[c][l].data := Current(l);
+end;
+
+
 -- L2 caches: one request or eviction at a time
 
 function L2Idle(c: Core): boolean;
@@ -1299,27 +1298,23 @@ ruleset c: Core; l: Line do
     ops_left := ops_left - 1;
     l2_req[c].valid := true;
     l2_req[c].line := l;
-    l2_req[c].got_beat0 := false;
     req_q[c].valid := true;
     req_q[c].line := l;
     req_q[c].issued := false;
   end;
 
-  rule "L2 store"
-    l2[c][l].st = MESI_E | l2[c][l].st = MESI_M
-  ==>
-  begin
-    NewWrite(l);
-    l2[c][l].st := MESI_M;
-    l2[c][l].data := Current(l);
-  end;
-
-  ruleset dead: boolean do
+  -- A store by the L2 is taken just before its next eviction or snoop
+  -- answer for the line, the only points where the slice can see it.
+  ruleset dead: boolean; store: boolean do
     rule "L2 evict"
       ops_left > 0 & l2[c][l].st != MESI_I & L2Idle(c) &
-      (dead -> l2[c][l].st = MESI_M)
+      (store -> l2[c][l].st = MESI_E) &
+      (dead -> (l2[c][l].st = MESI_M | store))
     ==>
     begin
+      if store then
+        Store(c, l);
+      end;
       ops_left := ops_left - 1;
       l2[c][l].eb := true;
       l2[c][l].eb_live := true;
@@ -1340,11 +1335,15 @@ ruleset c: Core; l: Line do
     end;
   end;
 
+  ruleset store: boolean do
   rule "L2 answers snoop"
-    snp_ch[c][l].valid
+    snp_ch[c][l].valid & (store -> l2[c][l].st = MESI_E)
   ==>
   var a: SnpRspSlot;
   begin
+    if store then
+      Store(c, l);
+    end;
     undefine a;
     a.valid := true;
     a.trk := snp_ch[c][l].trk;
@@ -1385,6 +1384,7 @@ ruleset c: Core; l: Line do
     undefine snp_ch[c][l];
     snp_ch[c][l].valid := false;
     TakeSnpRsp(c, l);
+  end;
   end;
 
   rule "L2 receives WbAck"
