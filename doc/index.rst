@@ -22,4 +22,5 @@ review lists the faults found in the architecture and where each is covered.
 
    interface
    microarchitecture
+   protocol_models
    design_review

@@ -1,14 +1,13 @@
--- Slice coherence protocol at message level: three L2s, two lines, one SF way, one LLC way
+-- Slice coherence protocol at message level, three L2s and two lines sharing one SF way and one LLC way
 
 const
   CORE_COUNT: 3;
   LINE_COUNT: 2;
   CHAIN_DEPTH: 6;
   BUSY_OPS: 3;
-  ATOMICS: true;
 
-  -- Data is tracked as freshness: a copy is CURRENT when it holds the latest
-  -- write of its line. Every new write ages all other copies to STALE.
+  -- Data is tracked as freshness. A copy is CURRENT when it holds the latest
+  -- write of its line, and every new write ages all other copies to STALE.
   STALE: 0;
   CURRENT: 1;
 
@@ -456,7 +455,7 @@ begin
   sf.excl := false;
 end;
 
--- Take the LLC way for l; a dirty victim goes to memory from a WBB
+-- Take the LLC way for l. A dirty victim goes to memory from a WBB.
 procedure LlcAllocate(l: Line; dirty: boolean; d: Value; busy: boolean);
 var t: Tracker;
 begin
@@ -593,6 +592,7 @@ begin
         llc.busy := false;
         t.llc_write := false;
         t.dirty := false;
+        undefine t.data;
       else
         t.mem_write := true;
       end;
@@ -785,7 +785,7 @@ begin
   SendRsp(c, l, false, false, WbbRef(c));
 
   if !(SfHit(l) & sf.pres[c]) then
-    -- stale: the line was taken from this core by a snoop
+    -- stale, a snoop took the line from this core
     assert !(t.op = OP_WB & t.wb_dirty & l2[c][l].eb_dirty) "stale write-back dropped owed dirty data";
     FreeTracker(t);
     wbb[c][l] := t;
@@ -1079,9 +1079,9 @@ begin
   ops_left := BUSY_OPS;
 end;
 
--- Any idle and consistent state. Line held has the holders of the pattern:
--- none, one to three sharers, one E or one M. The LLC way is empty or holds
--- either line, clean or dirty (dirty only for a line no L2 holds).
+-- Any idle and consistent state. Line held has the holders of the pattern
+-- (none, one to three sharers, one E or one M). The LLC way is empty or holds
+-- either line, dirty only for a line that no L2 holds.
 ruleset held: Line; pattern: 0..5; llc_pick: 0..4 do
   startstate "idle slice"
   var n: 0..CORE_COUNT;
@@ -1144,7 +1144,7 @@ ruleset held: Line; pattern: 0..5; llc_pick: 0..4 do
 end;
 
 
--- The slice is idle: nothing in flight anywhere
+-- Nothing in flight anywhere
 function SliceIdle(): boolean;
 begin
   return !io_busy &
@@ -1313,8 +1313,7 @@ ruleset c: Core; l: Line do
     rule "L2 request"
       ops_left > 0 & Idle(c, l) &
       (op = REQ_UPG -> l2[c][l].st = MESI_S) &
-      (op != REQ_UPG -> l2[c][l].st = MESI_I) &
-      (op = REQ_AMO -> ATOMICS)
+      (op != REQ_UPG -> l2[c][l].st = MESI_I)
     ==>
     begin
       ops_left := ops_left - 1;
@@ -1340,8 +1339,7 @@ ruleset c: Core; l: Line do
   ruleset notice: boolean; dead: boolean do
     rule "L2 evict"
       ops_left > 0 & l2[c][l].st != MESI_I & Idle(c, l) &
-      (notice -> (!dead & l2[c][l].st != MESI_M)) &
-      (!notice & l2[c][l].st != MESI_M -> !dead)
+      (notice -> (!dead & l2[c][l].st != MESI_M))
     ==>
     begin
       ops_left := ops_left - 1;
@@ -1491,7 +1489,7 @@ ruleset c: Core; l: Line do
 end;
 
 
--- I/O master: one coherent line write at a time
+-- I/O master, one coherent line write at a time
 
 ruleset l: Line; stash: boolean do
   rule "I/O write"
@@ -1679,5 +1677,5 @@ invariant "X owner alone with a clean LLC copy"
      (LlcHit(sf.line) & !llc.busy -> !llc.dirty))
   ;
 
-liveness "every line can go quiet"
-  forall l: Line do LineQuiet(l) end;
+liveness "the slice can always drain"
+  SliceIdle();

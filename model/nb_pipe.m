@@ -1,4 +1,4 @@
--- Tag pipeline of one bank, cycle by cycle: two lines in one set, one LLC way, one SF way
+-- Tag pipeline of one bank, cycle by cycle, with two lines in one set of one LLC way and one SF way
 
 const
   CORE_COUNT: 2;
@@ -8,7 +8,7 @@ const
   WBB_RESERVE: 1;
   TRK_COUNT: 5;
   WPT_COUNT: 2;
-  BUSY_OPS: 3;
+  BUSY_OPS: 4;
 
   -- A data beat is STALE or holds the latest write of line l, encoded l + 1.
   -- Beats are kept apart so that a buffer reused in mid-copy shows up.
@@ -167,7 +167,7 @@ var
   wback_ch: array [Core] of array [Line] of boolean;
   ack_ch: array [Core] of AckSlot;
 
-  -- bank: one set, rows read in P1 and written in P5
+  -- bank with one set, rows read in P1 and written in P5
   sf: SfRow;
   llc: LlcRow;
   llc_data: LineData;
@@ -178,7 +178,7 @@ var
   p5: Stage;
   rr_core: Core;
 
-  -- trackers: 0..1 are MSHRs (one per core), 2..4 WBBs
+  -- trackers 0..1 are MSHRs (one per core), 2..4 WBBs
   trk: array [TrkId] of Tracker;
   chain: array [Line] of Chain;
 
@@ -270,18 +270,6 @@ begin
       AgeData(wpt[w].data);
     end;
   end;
-end;
-
-function FreeWbbs(): 0..WBB_COUNT;
-var n: 0..WBB_COUNT;
-begin
-  n := 0;
-  for t: TrkId do
-    if !IsMshr(t) & !trk[t].valid then
-      n := n + 1;
-    end;
-  end;
-  return n;
 end;
 
 -- A WBB is reserved while a pass in the pipeline holds it as its spare
@@ -455,7 +443,7 @@ begin
 end;
 
 
--- P1: hazard CAM, set conflict and row read
+-- P1 hazard CAM, set conflict and row read
 
 function SetConflict(): boolean;
 begin
@@ -522,7 +510,7 @@ begin
 end;
 
 
--- P3: victims under busy-way masks
+-- P3 victims under busy-way masks
 
 function SfWayBusy(): boolean;
 begin
@@ -575,7 +563,7 @@ begin
 end;
 
 
--- P5: decision and row write
+-- P5 decision and row write
 
 procedure NewDrainWbb(t: TrkId; kind: OpKind; l: Line; d: LineData);
 begin
@@ -596,6 +584,10 @@ begin
   l := s.line;
   t := s.trk;
   trk[t].in_pipe := false;
+
+  -- both rows are written back whole from what P1 read
+  sf := s.sf;
+  llc := s.llc;
 
   switch s.kind
   case OP_RS:
@@ -657,6 +649,7 @@ begin
       end;
       -- an LLC copy is newer than a draining WBB, so it wins over forwarding
       if llc.valid & llc.line = l then
+        trk[t].llc_own := true;
         trk[t].has_data := true;
         trk[t].data := llc_data;
         if llc.dirty & sf.excl then
@@ -765,10 +758,10 @@ begin
           trk[t].has_data := true;
         end;
 
-      -- DAT, one beat a cycle
+      -- DAT
       elsif trk[t].kind = OP_RS & trk[t].phase = PH_LIVE & trk[t].has_data &
             trk[t].snoops = 0 & !trk[t].responded then
-        -- both beats in one step: the L2 takes the line and queues CompAck
+        -- both beats in one step, then the L2 takes the line and queues CompAck
         assert l2_req[trk[t].core].valid & l2_req[trk[t].core].line = l
                "DAT without a request";
         assert trk[t].data[0] = Current(l) & trk[t].data[1] = Current(l)
@@ -790,7 +783,7 @@ begin
         end;
       end;
 
-      -- AXI write: AW once the line has no write pending, then two W beats
+      -- AXI write, AW then two W beats
       if trk[t].mem_write & trk[t].has_data & trk[t].snoops = 0 then
         if !trk[t].aw_sent then
           if !WptHit(l) & !EarlierWriter(t) then
@@ -847,7 +840,7 @@ begin
 end;
 
 
--- P0: arbitration from the state at the start of the cycle
+-- P0 arbitration from the state at the start of the cycle
 
 function Repass(t: TrkId): boolean;
 begin
@@ -910,7 +903,7 @@ begin
     end;
   end;
 
-  -- write-back channel: a WBB only while more than the reserve is free
+  -- write-back channel, a WBB only while more than the reserve is free
   for cc: Core do
     for l: Line do
       if !picked & wb_q[cc][l].valid & !wb_q[cc][l].issued &
@@ -968,7 +961,7 @@ begin
 end;
 
 
--- Quiet state of a line, for the liveness check
+-- No traffic for the line and no L2 holding it in M
 
 function LineQuiet(l: Line): boolean;
 begin
@@ -1088,8 +1081,8 @@ begin
   ops_left := BUSY_OPS;
 end;
 
--- Any idle and consistent state: the L2s hold line held in st0 and st1
--- (an exclusive holder alone), the LLC way is empty or holds either line,
+-- Any idle and consistent state. The L2s hold line held in st0 and st1 (an
+-- exclusive holder alone), and the LLC way is empty or holds either line,
 -- dirty only when no L2 holds it.
 ruleset held: Line; st0: Mesi; st1: Mesi; llc_pick: 0..4 do
   startstate "idle slice"
@@ -1250,7 +1243,7 @@ begin
 end;
 
 
--- The slice is idle: nothing in flight anywhere
+-- Nothing in flight anywhere
 function SliceIdle(): boolean;
 begin
   return !p1.valid & !p2.valid & !p3.valid & !p4.valid & !p5.valid &
@@ -1281,7 +1274,7 @@ begin
 end;
 
 
--- L2 caches: one request or eviction at a time
+-- L2 caches, one request or eviction at a time
 
 function L2Idle(c: Core): boolean;
 begin
@@ -1466,5 +1459,5 @@ invariant "one live tracker per line"
 invariant "one dirty copy"
   forall l: Line do DirtyCount(l) <= 1 end;
 
-liveness "every line can go quiet"
-  forall l: Line do LineQuiet(l) end;
+liveness "the slice can always drain"
+  SliceIdle();

@@ -105,6 +105,6 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | CI time | `make lint test elab` takes longer than the ten minutes aimed at, mostly building the top-level testbench |
 | Unit test build time | unit testbench builds take 30 to 100 s each on a loaded machine, above the 30 s aimed at |
 | Timing | no synthesis timing has been run; the P1 CAM and outcome path, the P3 victim and tag compare, and the data bank issue cycle are the paths we expect to be tight |
-| `make model` | the two Murphi models (model/nb_msg.m, model/nb_pipe.m) are being written; their Makefile and a completed run are not in yet, so `make model` fails |
+| Protocol model findings | the models found four faults in the plan (a victim queued behind a waiting tracker, same-line writes leaving before their AW order is fixed, a re-pass issued just before an insertion, forwarding from a stale WBB); the rules are in doc/protocol_models.rst, the RTL does not follow them yet and their directed tests are not written |
 | Formal, coverage, mutants | not started; they join CI once every unit runs at the top level |
 
