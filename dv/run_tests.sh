@@ -8,6 +8,8 @@ BUILD=${BUILD:-build}
 case $BUILD in /*) ;; *) BUILD=$ROOT/$BUILD ;; esac
 BUILD=$BUILD/test
 JOBS=${JOBS:-$(nproc)}
+# Builds running at once; each Verilator build also compiles on -j 2
+BUILD_JOBS=${BUILD_JOBS:-$(( (JOBS + 1) / 2 ))}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 TOP_LIST=dv/tests/cases/top_tests.txt
 KNOWN=dv/tests/cases/known_issues.txt
@@ -15,7 +17,7 @@ mkdir -p "$BUILD/logs" "$BUILD/results"
 rm -f "$BUILD"/results/*
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps -Wno-fatal
-        --x-assign unique --x-initial unique -j "$JOBS")
+        --x-assign unique --x-initial unique -j 2)
 
 # Build: one binary per unit testbench, one for the top level
 build() {  # name top filelist extra...
@@ -48,28 +50,43 @@ run() {  # key binary args...
   echo "FAIL $reason" > "$BUILD/results/$key"
 }
 
-# Test list: unit tests first, then every line of the top-level list
-names=()
-commands=()
+# Builds run side by side: the top-level testbench first, because it takes
+# longest, then one per unit testbench. Each leaves a marker when it succeeds.
+build_bg() {  # name top filelist extra...
+  local name=$1
+  build "$@" && touch "$BUILD/$name.ok"
+}
+rm -f "$BUILD"/*.ok
+# The L2 models' tasks are inlined into very large C++ functions, which gcc
+# compiles many times faster without optimization.
+build_bg top tb_top dv/tb/files.f -GLLC_SETS=256 -CFLAGS -O0 -j "$JOBS" &
+units=()
 for list in dv/unit/*/files.f; do
   [ -e "$list" ] || continue
   unit=$(basename "$(dirname "$list")")
+  units+=("$unit")
+  while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
+  build_bg "unit_$unit" "tb_$unit" "$list" -CFLAGS -O1 &
+done
+wait
+echo "builds done after ${SECONDS}s"
+
+# Test list: unit tests first, then every line of the top-level list
+names=()
+commands=()
+for unit in "${units[@]}"; do
   names+=("tb_$unit")
-  if build "unit_$unit" "tb_$unit" "$list" -CFLAGS -O1; then
+  if [ -e "$BUILD/unit_$unit.ok" ]; then
     commands+=("$BUILD/unit_$unit/Vtb_$unit +seed=1 +verilator+seed+1 +verilator+rand+reset+2")
   else
     commands+=("")
   fi
 done
 
-top_built=0
-# The L2 models' tasks are inlined into very large C++ functions, which gcc
-# compiles many times faster without optimization.
-build top tb_top dv/tb/files.f -GLLC_SETS=256 -CFLAGS -O0 && top_built=1
 while read -r name seed extra; do
   case $name in ''|\#*) continue ;; esac
   names+=("$name:$seed")
-  if [ $top_built -eq 1 ]; then
+  if [ -e "$BUILD/top.ok" ]; then
     commands+=("$BUILD/top/Vtb_top +test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra")
   else
     commands+=("")
@@ -108,5 +125,6 @@ for i in "${!names[@]}"; do
     echo "FAIL       $name: ${result#FAIL }"
   fi
 done
+echo "tests done after ${SECONDS}s"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

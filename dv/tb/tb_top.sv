@@ -1818,155 +1818,24 @@ module tb_top
   // Tests
   // ---------------------------------------------------------------------------
 
-  `include "top_smoke.svh"
-  `include "top_hit_latency.svh"
-  `include "top_flows.svh"
-  `include "top_r1_mem_write_order.svh"
-  `include "top_r2_sf_victim_busy.svh"
-  `include "top_r3_llc_victim_busy.svh"
-  `include "top_r4_forward_wake.svh"
-  `include "top_r8_poison_wb.svh"
-  `include "top_r15_reset_axi_busy.svh"
-  `include "top_fwd_pin_wbb.svh"
-  `include "top_upgrade_grant_compack.svh"
-  `include "top_tag_sf_ue_poison.svh"
-  `include "top_random_16core.svh"
-  `include "top_reset_under_traffic.svh"
-  `include "top_hit_bandwidth.svh"
-  `include "top_r11_mem_bandwidth.svh"
-
-  // Test processes
+  // Each test runs in its own process, which keeps every generated coroutine
+  // small enough for the C++ compiler to handle quickly. A test file declares
+  // its task and registers it with NB_TOP_TEST.
   bit test_started = 1'b0;
   bit test_finished = 1'b0;
+  string test_names[$];
 
-  initial begin
-    wait (test_started);
-    if (test_name == "top_smoke") begin
-      top_smoke();
-      test_finished = 1'b1;
-    end
+`define NB_TOP_TEST(name) \
+  initial test_names.push_back(`"name`"); \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"name`") begin \
+      name(); \
+      test_finished = 1'b1; \
+    end \
   end
 
-  initial begin
-    wait (test_started);
-    if (test_name == "top_hit_latency") begin
-      top_hit_latency();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_flows") begin
-      top_flows();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r1_mem_write_order") begin
-      top_r1_mem_write_order();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r2_sf_victim_busy") begin
-      top_r2_sf_victim_busy();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r3_llc_victim_busy") begin
-      top_r3_llc_victim_busy();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r4_forward_wake") begin
-      top_r4_forward_wake();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r8_poison_wb") begin
-      top_r8_poison_wb();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r15_reset_axi_busy") begin
-      top_r15_reset_axi_busy();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_fwd_pin_wbb") begin
-      top_fwd_pin_wbb();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_upgrade_grant_compack") begin
-      top_upgrade_grant_compack();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_tag_sf_ue_poison") begin
-      top_tag_sf_ue_poison();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_random_16core") begin
-      top_random_16core();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_reset_under_traffic") begin
-      top_reset_under_traffic();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_hit_bandwidth") begin
-      top_hit_bandwidth();
-      test_finished = 1'b1;
-    end
-  end
-
-  initial begin
-    wait (test_started);
-    if (test_name == "top_r11_mem_bandwidth") begin
-      top_r11_mem_bandwidth();
-      test_finished = 1'b1;
-    end
-  end
-
+  `include "tests.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
@@ -1986,10 +1855,7 @@ module tb_top
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Each test runs in its own process, which keeps every generated
-    // coroutine small enough for the C++ compiler to handle quickly
-    if (!(test_name inside {"top_smoke", "top_hit_latency", "top_flows", "top_r1_mem_write_order", "top_r2_sf_victim_busy", "top_r3_llc_victim_busy", "top_r4_forward_wake", "top_r8_poison_wb", "top_r15_reset_axi_busy", "top_fwd_pin_wbb", "top_upgrade_grant_compack", "top_tag_sf_ue_poison", "top_random_16core", "top_reset_under_traffic", "top_hit_bandwidth", "top_r11_mem_bandwidth"}))
-      tb_fail($sformatf("unknown test '%s'", test_name));
+    if (!(test_name inside {test_names})) tb_fail($sformatf("unknown test '%s'", test_name));
     test_started = 1'b1;
     wait (test_finished);
 

@@ -252,3 +252,5 @@ task automatic top_flows();
   // the backdoor, because the full flush is not built yet
   scoreboard_memory_check();
 endtask
+
+`NB_TOP_TEST(top_flows)

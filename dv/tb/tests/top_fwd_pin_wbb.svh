@@ -90,3 +90,5 @@ task automatic top_fwd_pin_wbb();
   $display("%0d of %0d reads served from a WBB", forwards, rounds * 8);
   tb_check(forwards > 0, "window not reached: no read was served from a draining WBB");
 endtask
+
+`NB_TOP_TEST(top_fwd_pin_wbb)

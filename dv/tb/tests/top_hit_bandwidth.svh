@@ -88,3 +88,5 @@ task automatic top_hit_bandwidth();
       rate, rate * 200.0, other_flits);
   if (rate < 0.45) tb_fail($sformatf("hit bandwidth %0.3f lines per cycle, target 0.45", rate));
 endtask
+
+`NB_TOP_TEST(top_hit_bandwidth)

@@ -34,3 +34,5 @@ task automatic top_hit_latency();
   $display("hit latency %0d cycles", worst);
   if (worst > 12) tb_fail($sformatf("hit latency %0d cycles, limit 12", worst));
 endtask
+
+`NB_TOP_TEST(top_hit_latency)

@@ -61,3 +61,5 @@ task automatic top_r11_mem_bandwidth();
   if (store_busy < 0.85)
     tb_fail($sformatf("R channel busy %0.1f%% on stores, target 85%%", store_busy * 100.0));
 endtask
+
+`NB_TOP_TEST(top_r11_mem_bandwidth)

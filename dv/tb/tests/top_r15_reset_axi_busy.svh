@@ -92,3 +92,5 @@ task automatic top_r15_reset_axi_busy();
   end
   wait_quiet();
 endtask
+
+`NB_TOP_TEST(top_r15_reset_axi_busy)

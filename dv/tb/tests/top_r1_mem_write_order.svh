@@ -87,3 +87,5 @@ task automatic top_r1_mem_write_order();
   wait_quiet();
   for (int part = 0; part < NB_PARTS; part++) set_partition(part, 16'hFFFF, 16'hFFFF);
 endtask
+
+`NB_TOP_TEST(top_r1_mem_write_order)

@@ -66,3 +66,5 @@ task automatic top_r2_sf_victim_busy();
   load_expect(0, waiting_line, stored, "core 0 after the store");
   u_mem.mem_clear_line_latency();
 endtask
+
+`NB_TOP_TEST(top_r2_sf_victim_busy)

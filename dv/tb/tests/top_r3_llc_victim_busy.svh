@@ -121,3 +121,5 @@ task automatic top_r3_llc_victim_busy();
   wait_quiet();
   load_expect(10, target, 64'h5157_5157_5157_5157, "atomic result after set/way");
 endtask
+
+`NB_TOP_TEST(top_r3_llc_victim_busy)

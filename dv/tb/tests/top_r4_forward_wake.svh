@@ -97,3 +97,5 @@ task automatic top_r4_forward_wake();
             second_value
             ));
 endtask
+
+`NB_TOP_TEST(top_r4_forward_wake)

@@ -89,3 +89,5 @@ task automatic top_r8_poison_wb();
   reg_read(NB_IRQ_STATUS, irq);
   tb_check(irq[IRQ_AXI_READ], "no AXI_READ interrupt status");
 endtask
+
+`NB_TOP_TEST(top_r8_poison_wb)

@@ -55,3 +55,5 @@ task automatic top_random_16core();
   // the backdoor, because the full flush is not built yet
   scoreboard_memory_check();
 endtask
+
+`NB_TOP_TEST(top_random_16core)

@@ -71,3 +71,5 @@ task automatic top_reset_under_traffic();
   // the backdoor, because the full flush is not built yet
   scoreboard_memory_check();
 endtask
+
+`NB_TOP_TEST(top_reset_under_traffic)

@@ -53,3 +53,5 @@ task automatic top_smoke();
   tb_check(count_mem(1'b0, line_of(line_address), start) == 0, "re-read went to memory");
   wait_quiet();
 endtask
+
+`NB_TOP_TEST(top_smoke)

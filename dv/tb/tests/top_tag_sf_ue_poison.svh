@@ -92,3 +92,5 @@ task automatic top_tag_sf_ue_poison();
   reg_write(NB_IRQ_ENABLE, 32'h0);
   scoreboard_allow_poison(1'b0);
 endtask
+
+`NB_TOP_TEST(top_tag_sf_ue_poison)

@@ -54,3 +54,5 @@ task automatic top_upgrade_grant_compack();
   tb_check(dat_log[exchange.dat].msg.state == NB_MESI_S, "reader of an owned line not granted S");
   wait_quiet();
 endtask
+
+`NB_TOP_TEST(top_upgrade_grant_compack)

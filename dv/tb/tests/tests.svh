@@ -1,0 +1,23 @@
+// Top-level tests
+
+`include "top_smoke.svh"
+`include "top_hit_latency.svh"
+`include "top_flows.svh"
+`include "top_r1_mem_write_order.svh"
+`include "top_r2_sf_victim_busy.svh"
+`include "top_r3_llc_victim_busy.svh"
+`include "top_r4_forward_wake.svh"
+`include "top_r8_poison_wb.svh"
+`include "top_r15_reset_axi_busy.svh"
+`include "top_fwd_pin_wbb.svh"
+`include "top_upgrade_grant_compack.svh"
+`include "top_tag_sf_ue_poison.svh"
+`include "top_random_16core.svh"
+`include "top_reset_under_traffic.svh"
+`include "top_hit_bandwidth.svh"
+`include "top_r11_mem_bandwidth.svh"
+
+`include "tests_coherence.svh"
+`include "tests_policy.svh"
+`include "tests_io.svh"
+`include "tests_maint.svh"

@@ -1,0 +1,1 @@
+// Top-level tests: coherence races, hazards and random traffic

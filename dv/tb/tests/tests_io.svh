@@ -1,0 +1,1 @@
+// Top-level tests: partitions, I/O port and stash

@@ -1,0 +1,1 @@
+// Top-level tests: atomics, maintenance, scrubber, errors and registers

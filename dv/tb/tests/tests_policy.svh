@@ -1,0 +1,1 @@
+// Top-level tests: replacement, learning and bypass
