@@ -118,6 +118,8 @@ module nb_axi_mem
   bit interleave = 1'b0;
   bit hold_w = 1'b0;
   bit hold_b = 1'b0;
+  bit hold_aw = 1'b0;
+  bit hold_b_line[nb_line_addr_t];
   bit read_error_line[nb_line_addr_t];
   bit write_error_line[nb_line_addr_t];
   logic [63:0] rng_state = 64'h9E37_79B9_7F4A_7C15;
@@ -136,6 +138,7 @@ module nb_axi_mem
   longint window_beats = 0;
   int max_reads_outstanding = 0;
   int max_writes_outstanding = 0;
+  longint b_out_of_order = 0;
 
   // Channel state
   read_job_t reads[$];
@@ -289,6 +292,23 @@ module nb_axi_mem
     hold_b = on;
   endfunction
 
+  function automatic void mem_hold_aw(bit on);
+    hold_aw = on;
+  endfunction
+
+  // B of every write of one line is held back, others go on
+  function automatic void mem_hold_b_line(nb_line_addr_t line, bit on);
+    if (on) hold_b_line[line] = 1'b1;
+    else hold_b_line.delete(line);
+  endfunction
+
+  // One beat of a two-beat W or R burst has moved and the other has not
+  function automatic bit mem_burst_half_done();
+    if (w_beat) return 1'b1;
+    foreach (reads[i]) if (reads[i].beat) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic void mem_inject_read_error(nb_line_addr_t line, bit on);
     if (on) read_error_line[line] = 1'b1;
     else read_error_line.delete(line);
@@ -371,7 +391,8 @@ module nb_axi_mem
       id = int'(writes[i].id);
       if (!seen_id.exists(id)) begin
         seen_id[id] = 1'b1;
-        if (writes[i].due <= 64'(cycle)) candidates.push_back(i);
+        if (writes[i].due <= 64'(cycle) && !hold_b_line.exists(writes[i].line))
+          candidates.push_back(i);
       end
     end
     if (candidates.size() == 0) return -1;
@@ -574,6 +595,7 @@ module nb_axi_mem
         if (index >= 0) begin
           if (!writes[index].error) memory[writes[index].line] = writes[index].content;
           writes[index].committed = 1'b1;
+          if (index != 0) b_out_of_order++;
           b_tag = int'(writes[index].tag);
           b_busy = 1'b1;
           mem_slice_bid   <= writes[index].id;
@@ -608,7 +630,7 @@ module nb_axi_mem
 
       // Ready for the next cycle
       mem_slice_arready <= !chance(ar_stall_pct);
-      mem_slice_awready <= !chance(aw_stall_pct);
+      mem_slice_awready <= !hold_aw && !chance(aw_stall_pct);
       mem_slice_wready  <= !hold_w && !chance(w_stall_pct);
     end
   end

@@ -611,6 +611,25 @@ module nb_coh_scoreboard
 `endif
   endfunction
 
+  // Check bits of one data word by the specification's column rule, built on
+  // every call. A table filled on first use would rely on its initial value,
+  // which the simulator randomizes.
+  function automatic logic [7:0] data_check_bits(input logic [63:0] word);
+    logic [7:0] check;
+    int column;
+    check  = '0;
+    column = 0;
+    for (int weight = 3; weight <= 5; weight += 2) begin
+      for (int value = 0; value < 256; value++) begin
+        if ($countones(value) == weight && column < 64) begin
+          if (word[column]) check ^= 8'(value);
+          column++;
+        end
+      end
+    end
+    return check;
+  endfunction
+
   // A line whose latest value is only in the LLC, as a dirty copy
   function automatic bit llc_dirty_copy(input nb_line_addr_t line, output line_data_t data,
                                         output logic [1:0] poison);
@@ -626,7 +645,7 @@ module nb_coh_scoreboard
           data[256*beat+:256] = raw[255:0];
           poison[beat] = 1'b0;
           for (int k = 0; k < 4; k++) begin
-            if ((raw[256+8*k+:8] ^ u_ref.hsiao(8, 64, raw[64*k+:64])) == 8'h7F) poison[beat] = 1'b1;
+            if ((raw[256+8*k+:8] ^ data_check_bits(raw[64*k+:64])) == 8'h7F) poison[beat] = 1'b1;
           end
         end
         return 1'b1;
@@ -648,7 +667,9 @@ module nb_coh_scoreboard
     foreach (golden[line]) begin
       line_data_t data;
       logic [1:0] poison;
-      if (llc_dirty_copy(line, data, poison)) in_llc++;
+      bit from_llc;
+      from_llc = llc_dirty_copy(line, data, poison);
+      if (from_llc) in_llc++;
       else `NB_SB_MEM.mem_read_line(line, data, poison);
       compared++;
       checks++;
@@ -657,7 +678,8 @@ module nb_coh_scoreboard
           ) || poison != golden[line].poison) begin
         mismatched++;
         sb_error($sformatf("scoreboard memory line 0x%011h", line), $sformatf(
-                 "memory holds %h (poison %b), expected %h (poison %b)",
+                 "%s holds %h (poison %b), expected %h (poison %b)",
+                 from_llc ? "dirty LLC copy" : "memory",
                  data,
                  poison,
                  golden[line].data,

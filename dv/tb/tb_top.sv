@@ -386,6 +386,54 @@ module tb_top
       .slice_apb_pslverr(slice_apb_pslverr)
   );
 
+  // No transfer while the slice is in reset or walking its rows
+  nb_reset_port_chk #(
+      .WALK_LIMIT(WALK_LIMIT)
+  ) u_reset_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (u_dut.pipe_all_init_done),
+      .req_valid    (l2_slice_req_valid),
+      .req_ready    (slice_l2_req_ready),
+      .wb_valid     (l2_slice_wb_valid),
+      .wb_ready     (slice_l2_wb_ready),
+      .snprsp_valid (l2_slice_snprsp_valid),
+      .snprsp_ready (slice_l2_snprsp_ready),
+      .ack_valid    (l2_slice_ack_valid),
+      .ack_ready    (slice_l2_ack_ready),
+      .snp_valid    (slice_l2_snp_valid),
+      .snp_ready    (l2_slice_snp_ready),
+      .rsp_valid    (slice_l2_rsp_valid),
+      .rsp_ready    (l2_slice_rsp_ready),
+      .dat_valid    (slice_l2_dat_valid),
+      .dat_ready    (l2_slice_dat_ready),
+      .credit_valid (slice_l2_credit_valid),
+      .verdict_valid(slice_l2_verdict_valid),
+      .mem_awvalid  (slice_mem_awvalid),
+      .mem_awready  (mem_slice_awready),
+      .mem_wvalid   (slice_mem_wvalid),
+      .mem_wready   (mem_slice_wready),
+      .mem_bvalid   (mem_slice_bvalid),
+      .mem_bready   (slice_mem_bready),
+      .mem_arvalid  (slice_mem_arvalid),
+      .mem_arready  (mem_slice_arready),
+      .mem_rvalid   (mem_slice_rvalid),
+      .mem_rready   (slice_mem_rready),
+      .io_awvalid   (io_slice_awvalid),
+      .io_awready   (slice_io_awready),
+      .io_wvalid    (io_slice_wvalid),
+      .io_wready    (slice_io_wready),
+      .io_bvalid    (slice_io_bvalid),
+      .io_bready    (io_slice_bready),
+      .io_arvalid   (io_slice_arvalid),
+      .io_arready   (slice_io_arready),
+      .io_rvalid    (slice_io_rvalid),
+      .io_rready    (io_slice_rready),
+      .apb_psel     (apb_slice_psel),
+      .apb_penable  (apb_slice_penable),
+      .apb_pready   (slice_apb_pready)
+  );
+
   // ---------------------------------------------------------------------------
   // Channel gates between the L2 cluster and the slice
   // ---------------------------------------------------------------------------
@@ -801,6 +849,8 @@ module tb_top
     if (u_mem.errors != 0) tb_fail($sformatf("memory model: %s", u_mem.first_error));
     if (u_io.errors != 0) tb_fail($sformatf("I/O master: %s", u_io.first_error));
     if (u_apb.errors != 0) tb_fail($sformatf("APB master: %s", u_apb.first_error));
+    if (u_reset_chk.violations != 0)
+      tb_fail($sformatf("reset port check: %s", u_reset_chk.first_violation));
     if (u_l2.l2_errors() != 0)
       tb_fail($sformatf("L2 cluster reports %0d errors", u_l2.l2_errors()));
   end
@@ -867,6 +917,194 @@ module tb_top
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Coherence events, counted from the signals between units
+  // ---------------------------------------------------------------------------
+
+  // Only the documented unit signals are read here, never a unit's internals.
+  // A directed test searches the event log for the race it aims at, and the
+  // random tests print the counts. The flag of an event is the re-pass bit of
+  // a P1 operation, or the dirty bit of a snoop answer.
+  typedef enum int {
+    EV_SQUASH,
+    EV_LINK,
+    EV_PASS,
+    EV_FWD_OFFER,
+    EV_FWD_USED,
+    EV_FWD_DROPPED,
+    EV_BACK_INVAL,
+    EV_VICTIM,
+    EV_RETRY,
+    EV_INSERT_AHEAD,
+    EV_REPASS_HELD,
+    EV_REPASS_RACE,
+    EV_SNOOP_ANSWER,
+    EV_MEM_WRITE,
+    EV_KINDS
+  } coh_event_e;
+
+  typedef struct {
+    longint        cycle;
+    coh_event_e    kind;
+    nb_line_addr_t line;
+    int            trk;
+    int            core;
+    nb_p1_outcome_e outcome;
+    logic          flag;
+  } coh_event_t;
+
+  coh_event_t    coh_log           [$];
+  bit            coh_keep_log = 1'b1;
+  longint        coh_count         [EV_KINDS];
+  nb_line_addr_t coh_waiting       [int];
+  nb_line_addr_t coh_pass_line     [int];
+  bit            coh_fwd_offered   [int];
+  longint        coh_last_alloc    [nb_line_addr_t];
+
+  function automatic void coh_note(coh_event_e kind, nb_line_addr_t line, int trk, int core,
+                                   nb_p1_outcome_e outcome, logic flag);
+    coh_event_t event_record;
+    event_record.cycle = cycle;
+    event_record.kind = kind;
+    event_record.line = line;
+    event_record.trk = trk;
+    event_record.core = core;
+    event_record.outcome = outcome;
+    event_record.flag = flag;
+    coh_count[kind]++;
+    if (coh_keep_log) coh_log.push_back(event_record);
+  endfunction
+
+  function automatic void coh_clear();
+    coh_log.delete();
+    foreach (coh_count[kind]) coh_count[kind] = 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      coh_waiting.delete();
+      coh_pass_line.delete();
+      coh_fwd_offered.delete();
+      coh_last_alloc.delete();
+    end else begin
+      nb_p1_result_t result;
+      int trk;
+
+      // P1 outcome of every operation
+      result = u_dut.pipe_all_p1_result;
+      trk = int'(result.op.trk);
+      if (u_dut.pipe_all_p1_valid) begin
+        coh_pass_line[trk] = result.op.line;
+        if (result.op.repass && coh_last_alloc.exists(result.op.line) &&
+            cycle - coh_last_alloc[result.op.line] <= 4)
+          coh_note(EV_REPASS_RACE, result.op.line, trk, int'(result.op.core), result.outcome,
+                   1'b1);
+        case (result.outcome)
+          NB_P1_SQUASH: begin
+            coh_note(EV_SQUASH, result.op.line, trk, int'(result.op.core), result.outcome,
+                     result.op.repass);
+            if (result.op.repass)
+              coh_note(EV_REPASS_HELD, result.op.line, trk, int'(result.op.core), result.outcome,
+                       1'b1);
+          end
+          NB_P1_LINK: begin
+            coh_note(EV_LINK, result.op.line, trk, int'(result.op.core), result.outcome,
+                     result.op.repass);
+            if (result.op.repass)
+              coh_note(EV_REPASS_HELD, result.op.line, trk, int'(result.op.core), result.outcome,
+                       1'b1);
+            else coh_waiting[trk] = result.op.line;
+          end
+          default: begin
+            coh_note(EV_PASS, result.op.line, trk, int'(result.op.core), result.outcome,
+                     result.op.repass);
+            coh_waiting.delete(trk);
+            if (result.fwd) begin
+              coh_fwd_offered[trk] = 1'b1;
+              coh_note(EV_FWD_OFFER, result.op.line, trk, int'(result.op.core), result.outcome,
+                       result.op.repass);
+            end
+          end
+        endcase
+      end
+
+      // P4 plans: forwards taken or dropped, retries for busy ways
+      if (u_dut.pipe_trk_upd_valid_p4) begin
+        nb_trk_plan_t plan;
+        int id;
+        nb_line_addr_t line;
+        plan = u_dut.pipe_trk_upd_plan_p4;
+        id = int'(u_dut.pipe_trk_upd_id_p4);
+        line = coh_pass_line.exists(id) ? coh_pass_line[id] : '0;
+        if (plan.repass) coh_note(EV_RETRY, line, id, -1, NB_P1_PROCEED, 1'b0);
+        if (coh_fwd_offered.exists(id)) begin
+          coh_note(plan.fwd_valid ? EV_FWD_USED : EV_FWD_DROPPED, line, id, -1, NB_P1_PROCEED,
+                   1'b0);
+          coh_fwd_offered.delete(id);
+        end
+      end
+
+      // Trackers that P4 creates, and whether a waiter of the line is behind
+      if (u_dut.pipe_trk_alloc_valid_p4) begin
+        nb_trk_plan_t plan;
+        nb_trk_rec_t record;
+        int id;
+        plan = u_dut.pipe_trk_alloc_plan_p4;
+        record = u_dut.pipe_trk_alloc_rec_p4;
+        id = int'(u_dut.pipe_trk_alloc_id_p4);
+        coh_note(plan.snoop_targets != '0 ? EV_BACK_INVAL : EV_VICTIM, record.line, id, -1,
+                 NB_P1_PROCEED, 1'b0);
+        foreach (coh_waiting[waiter]) begin
+          if (coh_waiting[waiter] == record.line) begin
+            coh_note(EV_INSERT_AHEAD, record.line, id, waiter, NB_P1_PROCEED, 1'b0);
+            break;
+          end
+        end
+        coh_last_alloc[record.line] = cycle;
+      end
+
+      // Snoop answers as the trackers see them, and memory writes handed over
+      if (u_dut.ing_trk_snp_answer_valid) begin
+        nb_snp_answer_t answer;
+        answer = u_dut.ing_trk_snp_answer;
+        coh_note(EV_SNOOP_ANSWER, '0, int'(answer.trk), int'(answer.core), NB_P1_PROCEED,
+                 answer.dirty);
+      end
+      if (u_dut.trk_mem_wr_valid && u_dut.mem_trk_wr_ready) begin
+        nb_mem_req_t request;
+        request = u_dut.trk_mem_wr;
+        coh_note(EV_MEM_WRITE, request.line, int'(request.trk), -1, NB_P1_PROCEED, 1'b0);
+      end
+    end
+  end
+
+  function automatic longint coh_total(coh_event_e kind);
+    return coh_count[kind];
+  endfunction
+
+  // First event of a kind on a line at or after a cycle, or -1
+  function automatic int coh_find(coh_event_e kind, nb_line_addr_t line, longint after);
+    foreach (coh_log[i])
+    if (coh_log[i].kind == kind && coh_log[i].line == line && coh_log[i].cycle >= after) return i;
+    return -1;
+  endfunction
+
+  function automatic int coh_count_line(coh_event_e kind, nb_line_addr_t line, longint after);
+    int count;
+    count = 0;
+    foreach (coh_log[i])
+    if (coh_log[i].kind == kind && coh_log[i].line == line && coh_log[i].cycle >= after) count++;
+    return count;
+  endfunction
+
+  function automatic void coh_print_counts(string title);
+    $display("%s: back-invalidations %0d, dirty victims %0d, busy-way retries %0d, squashes %0d, links %0d, forwards offered %0d used %0d dropped %0d, insertions ahead of a waiter %0d, re-passes held %0d, re-passes racing an insertion %0d, memory B out of order %0d",
+             title, coh_count[EV_BACK_INVAL], coh_count[EV_VICTIM], coh_count[EV_RETRY],
+             coh_count[EV_SQUASH], coh_count[EV_LINK], coh_count[EV_FWD_OFFER],
+             coh_count[EV_FWD_USED], coh_count[EV_FWD_DROPPED], coh_count[EV_INSERT_AHEAD],
+             coh_count[EV_REPASS_HELD], coh_count[EV_REPASS_RACE], u_mem.b_out_of_order);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // L2 cluster calls
@@ -1665,18 +1903,23 @@ module tb_top
   longint        owner_loads = 0;
   longint        owner_stores = 0;
 
+  int            owner_tag_step = 1;
+
+  // A tag step of two keeps every line of an LLC set in one SF set
   function automatic nb_addr_t owner_line(int index);
-    return llc_line(owner_sets[index%owner_sets.size()], index / owner_sets.size(), owner_region);
+    return llc_line(owner_sets[index%owner_sets.size()], (index / owner_sets.size()) * owner_tag_step,
+                    owner_region);
   endfunction
 
   function automatic int owner_lines();
     return owner_sets.size() * owner_tags;
   endfunction
 
-  function automatic void owner_setup(int sets[$], int tags, int region);
-    owner_sets   = sets;
-    owner_tags   = tags;
-    owner_region = region;
+  function automatic void owner_setup(int sets[$], int tags, int region, int tag_step = 1);
+    owner_sets     = sets;
+    owner_tags     = tags;
+    owner_region   = region;
+    owner_tag_step = tag_step;
     owner_base.delete();
     owner_of.delete();
     owner_floor.delete();

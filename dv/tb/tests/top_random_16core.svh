@@ -4,6 +4,21 @@
 // another region. Every word is read back as its last value, and memory with
 // the dirty LLC copies laid over it must equal the scoreboard's record.
 
+// Every line of a region is read once, spread over the cores
+task automatic read_region_back(input nb_addr_t base, input int lines);
+  for (int core = 0; core < NB_CORES; core++) begin
+    fork
+      automatic int reader = core;
+      for (int index = reader; index < lines; index += NB_CORES) begin
+        logic [63:0] value;
+        logic poison;
+        l2_load(reader, base + nb_addr_t'(64 * index), value, poison);
+      end
+    join_none
+  end
+  wait fork;
+endtask
+
 task automatic top_random_16core();
   int sets[$];
   int operations;
@@ -46,8 +61,13 @@ task automatic top_random_16core();
   l2_flush_all();
   wait_quiet();
 
-  // Again from the LLC, where the flushed lines now sit
+  // Again from the LLC, where the flushed lines now sit. The L2 models'
+  // region is read back too, so the scoreboard sees every dirty LLC copy
+  // through the ports before it reads the arrays.
   owner_final_reads();
+  l2_flush_all();
+  wait_quiet();
+  read_region_back(llc_line(8, 0, 9), 96);
   l2_flush_all();
   wait_quiet();
   u_mem.mem_set_backpressure(0, 0, 0, 0, 0);
