@@ -208,3 +208,26 @@ A failing test stays in ``make test`` and is listed in
        miss the damaged array and get no owner data return poison. Software
        or a full flush clears the marks.
      - ``top_tag_sf_ue_poison`` (fails at the mark clear, which is not built; listed as a known issue)
+
+Testbench faults
+================
+
+Faults found in the testbench rather than the RTL are listed here with the
+reason for the fix, because they changed the state of tests in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Symptom
+     - Cause and fix
+   * - ``top_random_16core`` and ``top_reset_under_traffic`` ended with a few
+       lines whose data was right but whose beat carried poison
+     - The scoreboard decoded the poison of dirty LLC copies with the
+       reference model's SECDED function, whose column tables are built only
+       when their first entry reads zero. The simulator randomizes initial
+       values, so the tables were never built and every word showed a random
+       syndrome, about one in 256 of them the poison pattern. Reads of the
+       same lines at the ports carried no poison. The scoreboard now encodes
+       with its own function, which builds the columns on every call, and both
+       tests pass.
