@@ -2135,6 +2135,11 @@ tests must cover and what they may see.
    * - Atomic racing an Upgrade
      - As the row above. An atomic that comes first frees the SF entry, so
        the Upgrade gets DAT holding the atomic's result.
+   * - Upgrades from two sharers c and d of one line
+     - Order free. The first, say c's, invalidates d and gets UpgradeGrant.
+       d answers SnpInvalidate without data, and its Upgrade then finds d not
+       in presence and is answered like a ReadUnique, with DAT (E or M)
+       holding c's data after c's CompAck.
    * - Stash to a line that core o holds in M
      - o gets SnpInvalidate and answers with dirty data. A partial write is
        merged into that data. The line is allocated (or updated in place) as

@@ -73,6 +73,12 @@ task automatic top_repass_after_insert();
       end
     join
     tb_check(u_mem.hold_w, "the read of B waited for the draining buffer instead of forwarding");
+    begin
+      exchange_t forwarded_read;
+      forwarded_read = last_exchange(1, line_b, start);
+      tb_check(forwarded_read.dat >= 0 && dat_log[forwarded_read.dat].msg.state != NB_MESI_M,
+               "a read forwarded from a draining buffer was granted M");
+    end
 
     // B's SF way becomes the set's only victim candidate
     sf_make_victim(line_b, region + 1, 16'hC003, next_tag, fillers);

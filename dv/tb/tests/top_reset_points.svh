@@ -26,23 +26,45 @@ task automatic first_access_after_walk(input int core, input string what);
   l2_load(core, address, value, poison);
   owner_check(core, address, value, poison);
   request = find_req(core, line_of(address), start);
-  tb_check(request >= 0 && longint'(req_log[request].cycle) == walk_done_cycle,
-           $sformatf("%s: the read presented during the walk was not taken in its last cycle", what));
+  tb_check(request >= 0 && longint'(req_log[request].cycle) == walk_done_cycle, $sformatf(
+           "%s: the read presented during the walk was taken in cycle %0d, the walk ended in cycle %0d",
+           what,
+           request >= 0 ? longint'(req_log[request].cycle) : -1,
+           walk_done_cycle));
+endtask
+
+// Loads of random lines of a region of their own, until killed
+task automatic load_storm(input int core, input int stream);
+  logic [63:0] state;
+  state = random_state(4000 + stream);
+  forever begin
+    logic [63:0] value;
+    logic poison;
+    l2_load(core, llc_line(random_below(state, LLC_SETS), random_below(state, 64), 33), value,
+            poison);
+  end
 endtask
 
 task automatic traffic_until(input int point, input int limit, output bit reached);
   reached = 1'b0;
   fork
     begin
-      // Word-owner traffic has one access per core in flight, so the L2
-      // models' own traffic in another region fills the MSHRs
+      // Word-owner traffic has one access per core in flight, so three more
+      // readers per core in another region fill the MSHRs
       for (int core = 0; core < NB_CORES; core++) begin
         fork
           automatic int worker = core;
-          if (point == 0)
-            l2_random_traffic(worker, 1000, llc_line(0, 0, 33), 256, 30, 700 + worker);
-          else owner_traffic(worker, 1000, 40, 700 + 16 * point + worker);
+          owner_traffic(worker, 1000, 40, 700 + 16 * point + worker);
         join_none
+        if (point == 0) begin
+          for (int reader = 0; reader < 3; reader++) begin
+            fork
+              automatic int storm_core = core;
+              automatic int storm_stream = 3 * core + reader;
+              load_storm(storm_core, storm_stream);
+            join_none
+          end
+        end
       end
       for (int waited = 0; waited < limit && !reached; waited++) begin
         @(negedge clk);

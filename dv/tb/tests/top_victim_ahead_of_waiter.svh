@@ -1,9 +1,11 @@
 // Back-invalidation form. Line B has a live ReadUnique and three reads
 // queued behind it, and every other way of B's SF set has a slow live
-// ReadUnique. A read of A waits for a free way. When B's ReadUnique retires,
-// B's first waiter wakes and the read of A retries in the same moment. If A
-// wins, the back-invalidation of B must be inserted ahead of the woken
-// waiter, which then reads the newest B. Each round uses a new SF set.
+// ReadUnique, so a read of A waits for a free way. With CompAck held, B's
+// ReadUnique cannot retire. An unrelated write-back then passes and retires,
+// which makes the read of A retry, and CompAck is let go a swept number of
+// cycles after that pass, so that in some round the read of A takes B's way
+// just as B's first waiter wakes. The back-invalidation of B must then be inserted ahead of the
+// waiter, which reads the newest B. Each round uses a new SF set.
 
 task automatic top_victim_ahead_of_waiter();
   int region;
@@ -12,7 +14,7 @@ task automatic top_victim_ahead_of_waiter();
 
   wait_init();
   region = 20;
-  rounds = 6;
+  rounds = 20;
   void'($value$plusargs("rounds=%d", rounds));
   u_mem.mem_set_read_latency(6, 10);
   insertions = 0;
@@ -21,28 +23,37 @@ task automatic top_victim_ahead_of_waiter();
     nb_addr_t held[$];
     nb_addr_t line_a;
     nb_addr_t line_b;
+    nb_addr_t line_z;
     logic [63:0] value;
     logic [63:0] newest;
     logic poison;
     longint start;
+    longint trigger;
     int set;
+    int delay;
+    exchange_t unique_read;
 
     set = 120 + round;
+    delay = round % 16;
     for (int index = 0; index < NB_SF_WAYS; index++) held.push_back(sf_line(set, index + 1, region));
     line_b = held[0];
     line_a = sf_line(set, 60, region);
+    line_z = llc_line(200, round + 1, region + 1);
 
-    // Owners in M. B's owner answers sooner than the others.
+    // Owners in M, core 15 holds an unrelated line Z
+    l2_load(15, line_z, value, poison);
     l2_store(6, line_b, store_value(6, round + 1, line_b));
     for (int index = 1; index < NB_SF_WAYS; index++)
       l2_store(1 + index % 5, held[index], store_value(1 + index % 5, round + 1, held[index]));
     wait_quiet();
-    for (int core = 1; core <= 5; core++) l2_set_snoop_delay(core, 500, 500);
-    l2_set_snoop_delay(6, 60, 60);
+    for (int core = 1; core <= 5; core++) l2_set_snoop_delay(core, 700, 700);
 
-    // Live ReadUniques everywhere, waiters behind B's
+    // Live ReadUniques everywhere. The order of different cores at the
+    // pipeline is free, so the waiters go only once every ReadUnique has
+    // sent its snoop.
     start = cycle;
     newest = store_value(11, round + 1, line_b);
+    hold_channel(CH_ACK, 1'b1);
     fork
       l2_store(11, line_b, newest);
     join_none
@@ -53,8 +64,6 @@ task automatic top_victim_ahead_of_waiter();
                  store_value(7 + line_index % 4, round + 1, held[line_index]));
       join_none
     end
-    // The order of different cores at the pipeline is free, so the waiters
-    // go only once every ReadUnique has sent its snoop
     for (int waited = 0; snoop_targets(line_of(line_b), start, cycle) != 16'h0040; waited++) begin
       @(posedge clk);
       if (waited > 2000) tb_fail("core 11's ReadUnique never snooped B's owner");
@@ -63,7 +72,8 @@ task automatic top_victim_ahead_of_waiter();
       for (int waited = 0; count_snoops(1 + index % 5, line_of(held[index]), start, cycle) == 0;
            waited++) begin
         @(posedge clk);
-        if (waited > 2000) tb_fail($sformatf("the ReadUnique of %h never snooped its owner", held[index]));
+        if (waited > 2000)
+          tb_fail($sformatf("the ReadUnique of %h never snooped its owner", held[index]));
       end
     end
     for (int core = 12; core <= 14; core++) begin
@@ -76,13 +86,32 @@ task automatic top_victim_ahead_of_waiter();
     fork
       l2_load(0, line_a, value, poison);
     join_none
+
+    // B's ReadUnique has its data and waits for CompAck
+    unique_read = last_exchange(11, line_b, start);
+    for (int waited = 0; unique_read.dat < 0; waited++) begin
+      @(posedge clk);
+      unique_read = last_exchange(11, line_b, start);
+      if (waited > 2000) tb_fail("core 11's ReadUnique of B got no data");
+    end
+    wait_cycles(20);
+
+    // An unrelated retirement makes A retry, and CompAck follows
+    trigger = cycle;
+    l2_evict(15, line_z);
+    for (int waited = 0; coh_find(EV_PASS, line_of(line_z), trigger) < 0; waited++) begin
+      @(posedge clk);
+      if (waited > 500) tb_fail("the WriteBack of Z never passed");
+    end
+    wait_cycles(delay);
+    hold_channel(CH_ACK, 1'b0);
     wait fork;
     wait_quiet();
     for (int core = 1; core <= 6; core++) l2_set_snoop_delay(core, 0, 0);
 
     insertions += coh_count_line(EV_INSERT_AHEAD, line_of(line_b), start);
-    $display("round %0d: retries %0d, back-invalidations of B %0d, inserted ahead of a waiter %0d",
-             round, coh_total(EV_RETRY), coh_count_line(EV_BACK_INVAL, line_of(line_b), start),
+    $display("round %0d: delay %0d, back-invalidations of B %0d, inserted ahead of a waiter %0d",
+             round, delay, coh_count_line(EV_BACK_INVAL, line_of(line_b), start),
              coh_count_line(EV_INSERT_AHEAD, line_of(line_b), start));
     l2_flush_all();
     wait_quiet();
