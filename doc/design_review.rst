@@ -34,7 +34,10 @@ A failing test stays in ``make test`` and is listed in
      - A tracker retires only after its last W beat. The memory port keeps a
        write-pending table from AW to B, and any AR or AW for a pending line
        waits for that B.
-     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes, its I/O and atomic parts need units not built)
+     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes, its I/O and atomic parts need units not built).
+       ``top_miss_on_dirty_wbb`` (passes) reads a line whose write waits
+       for W and then for B. ``top_mem_write_chain_order`` (fails, window
+       not reached, see the protocol models).
    * - R2
      - A fill for line X is outstanding in a full SF set when a ReadShared of
        Y in the same set picks X's entry as victim. The back-invalidation
@@ -43,8 +46,10 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - Every tracker records the LLC and SF ways it owns. Victim choice skips
        those ways, and retries when all are taken.
-     - ``top_r2_sf_victim_busy`` (passes). Formal property that the SF never
-       drops a holder (not yet run).
+     - ``top_r2_sf_victim_busy`` (passes). ``top_cross_victim_retry`` and
+       ``top_random_hot`` (pass, the latter with about 300 busy-way retries
+       a seed). Formal property that the SF never drops a holder (not yet
+       run).
    * - R3
      - An atomic hits way 5 and waits for the owner's data. A write-back of
        another line in the same set takes way 5 as victim, and the atomic's
@@ -63,7 +68,8 @@ A failing test stays in ``make test`` and is listed in
      - The successor of a forwarded read is woken only after both the read
        and the WBB have retired, and the memory port orders writes of one
        line (R1).
-     - ``top_r4_forward_wake`` (passes)
+     - ``top_r4_forward_wake`` (passes). ``top_fwd_stale_wbb`` (fails,
+       window not reached, see the protocol models).
    * - R5
      - The I/O master writes a payload that core d holds in S, then a
        descriptor, with one AWID. The descriptor's stash lands and d reads it
@@ -153,7 +159,10 @@ A failing test stays in ``make test`` and is listed in
        master with half-done AXI transfers.
      - Minor
      - The memory controller and the I/O master share the slice's reset.
-     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port, not built)
+     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port, not built).
+       ``top_reset_points`` (passes) resets with a memory burst half done,
+       with the MSHRs nearly full and during the walk, under the reset port
+       checker.
    * - R16
      - At the pnr size the slice keeps all its logic, 60,000 to 80,000
        cells, above the 40,000 cells that route as one block here.

@@ -334,6 +334,62 @@ candidate victim line has a woken tracker that has not passed. Send a read
 that needs an SF victim and a live WriteBack that needs an LLC victim, and
 check that both complete within the watchdog.
 
+Where the tests stand
+---------------------
+
+The tests above run in ``make test`` on seed 1. Each one counts the event it
+aims at from the unit signals of the microarchitecture (``pipe_all_p1_result``,
+``pipe_trk_alloc_*_p4``, ``pipe_trk_upd_*_p4``, ``ing_trk_snp_answer``,
+``trk_mem_wr``) and fails when the event never happened. The state below is
+that of the last run of each test on its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Rule
+     - Test
+     - State
+   * - 1, back-invalidation form
+     - ``top_victim_ahead_of_waiter``
+     - Fails, window not reached. In every round B's woken waiter re-passed
+       before the read of A retried, so no back-invalidation of B was
+       inserted ahead of a waiter. The atomic form needs atomics.
+   * - 2
+     - ``top_mem_write_chain_order``
+     - Fails, window not reached. The read that forwards from the victim
+       buffer stays live and owns B's SF way until the buffer retires at its
+       last W beat, and the slice sends no W beat before its AW, so no second
+       write of B can be owed while AWREADY is held.
+   * - 3
+     - ``top_repass_after_insert``
+     - Passes. Over 30 rounds of the W release sweep the read of A took B's
+       SF way in two, and in one of them the notice's re-pass reached P1
+       within four cycles of the insertion and was held back.
+   * - 4
+     - ``top_fwd_stale_wbb``
+     - Fails, window not reached, for the same reason as rule 2. The read that
+       forwarded from the second buffer keeps B's SF way until that buffer
+       retires.
+   * - 5
+     - ``top_repass_after_insert``
+     - Passes. Every read forwarded from a draining buffer is checked not to
+       be granted M.
+   * - 7
+     - ``top_cross_victim_retry``
+     - Passes. The read of B retried three times with every SF way taken by a
+       live ReadUnique, and both it and the live WriteBack finished.
+   * - 1 to 4, random
+     - ``top_random_hot`` seeds 1 to 4
+     - Passes. Each seed counts about 3,300 back-invalidations, 100 dirty
+       victims, 300 busy-way retries, 17,000 squashes, 1,200 links, 30
+       forwards (a few dropped), 40 to 60 insertions ahead of a waiter and 15
+       to 19 re-passes racing an insertion.
+
+Rules 2 and 4 are therefore kept by the forwarding pin as much as by the
+chain order, and their counterexamples as written cannot be built at the
+ports. The tests stay in the suite and are listed as known issues.
+
 Results
 =======
 
