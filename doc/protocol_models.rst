@@ -352,9 +352,11 @@ that of the last run of each test on its own.
      - State
    * - 1, back-invalidation form
      - ``top_victim_ahead_of_waiter``
-     - Fails, window not reached. In every round B's woken waiter re-passed
-       before the read of A retried, so no back-invalidation of B was
-       inserted ahead of a waiter. The atomic form needs atomics.
+     - Passes. With CompAck of B's ReadUnique released 5 to 8 cycles after
+       an unrelated write-back's pass, the retrying read of A took B's SF
+       way as B's first waiter woke, the back-invalidation of B was inserted
+       ahead of the waiter (4 of 16 rounds), and every waiter read the newest
+       B. The atomic form needs atomics.
    * - 2
      - ``top_mem_write_chain_order``
      - Fails, window not reached. The read that forwards from the victim

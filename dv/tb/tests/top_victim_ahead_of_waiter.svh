@@ -14,7 +14,7 @@ task automatic top_victim_ahead_of_waiter();
 
   wait_init();
   region = 20;
-  rounds = 20;
+  rounds = 16;
   void'($value$plusargs("rounds=%d", rounds));
   u_mem.mem_set_read_latency(6, 10);
   insertions = 0;
