@@ -179,8 +179,9 @@ module nb_l2_bfm
     return addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
   endfunction
 
+  // Address bits [13:8] repeat bits [7:6], at both sizes
   function automatic bit in_sample_set(input nb_line_addr_t line);
-    return nb_is_sample_set(nb_llc_set_of(line, LLC_SETS));
+    return line[7:2] == {3{line[1:0]}};
   endfunction
 
   function automatic int unsigned pick(input int unsigned low, input int unsigned high);
@@ -918,6 +919,11 @@ module nb_l2_bfm
 
   function automatic void set_obey_verdicts(input bit on);
     obey_verdicts = on;
+  endfunction
+
+  // A test can make this L2 act on a vector of its own until the next pulse
+  function automatic void set_verdict(input logic [NB_VERDICT_W-1:0] vector);
+    verdict = vector;
   endfunction
 
   function automatic void set_partition(input nb_part_t part);

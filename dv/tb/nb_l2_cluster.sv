@@ -533,6 +533,14 @@ module nb_l2_cluster
     end
   endfunction
 
+  // Every L2 acts on this vector until the slice's next pulse. The slice and
+  // the reference model keep their own.
+  function automatic void l2_set_verdict(input logic [NB_VERDICT_W-1:0] vector);
+    for (int c = 0; c < NB_CORES; c++) begin
+      `NB_L2_CORE(c, set_verdict(vector))
+    end
+  endfunction
+
   function automatic int l2_errors();
     return int'(u_sb.errors + u_ref.mismatches);
   endfunction

@@ -171,8 +171,9 @@ module nb_ref_model
     return int'(nb_sf_set_of(line, LLC_SETS) >> NB_BANK_W);
   endfunction
 
+  // Sample sets: address bits [13:8] repeat bits [7:6], at both sizes
   function automatic bit sample (input nb_line_addr_t line);
-    return nb_is_sample_set(nb_llc_set_of(line, LLC_SETS));
+    return line[7:2] == {3{line[1:0]}};
   endfunction
 
   function automatic nb_line_addr_t sf_line(input int bank, input int row,
@@ -1358,6 +1359,43 @@ module nb_ref_model
   task automatic ref_compare_all();
     ref_compare_rows(-1, 0);
   endtask
+
+  // Replay of logged messages, without the answers of the L2s. Every
+  // operation completes at once, as a conforming L2 answers when its own
+  // state is not known here: an owner keeps S and returns clean data, and
+  // back-invalidated holders return no dirty data. Only the LLC policy and
+  // the counters are of use afterwards.
+  int unsigned replay_read_hits;
+
+  function automatic void replay_complete();
+    int ids[$];
+    foreach (ops[id]) ids.push_back(id);
+    foreach (ids[i]) begin
+      if (ops[ids[i]].owner >= 0) begin
+        ops[ids[i]].owner_data = 1'b1;
+        ops[ids[i]].owner_kept = ops[ids[i]].snoop_op == NB_SNP_SHARED;
+      end
+      ops[ids[i]].answers_due = '0;
+      finish_op(ids[i]);
+    end
+    expects.delete();
+    verdicts_due.delete();
+  endfunction
+
+  function automatic void replay_req(input nb_req_msg_t msg);
+    int unsigned before = 0;
+    int unsigned after = 0;
+    foreach (stat_hits[k]) before += stat_hits[k];
+    on_req(msg);
+    foreach (stat_hits[k]) after += stat_hits[k];
+    replay_read_hits += after - before;
+    replay_complete();
+  endfunction
+
+  function automatic void replay_wb(input nb_wb_msg_t msg);
+    pass_evict(msg);
+    replay_complete();
+  endfunction
 
   // Predicted state for tests
   function automatic nb_llc_entry_t ref_llc_way(input int bank, input int row, input int way);
