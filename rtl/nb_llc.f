@@ -45,5 +45,7 @@ rtl/nb_mem_port.sv
 rtl/nb_egress.sv
 rtl/nb_ingress.sv
 rtl/nb_issue_arb.sv
+rtl/nb_learn.sv
+rtl/nb_learn_regs.sv
 rtl/nb_regs.sv
 rtl/nb_llc_slice.sv

@@ -8,3 +8,4 @@ rtl/chk/nb_mem_fifo_chk.sv
 rtl/chk/nb_mem_port_chk.sv
 rtl/chk/nb_tag_pipe_chk.sv
 rtl/chk/nb_trackers_chk.sv
+rtl/chk/nb_learn_chk.sv

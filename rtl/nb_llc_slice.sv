@@ -294,6 +294,18 @@ module nb_llc_slice
   logic [5:0]  reg_mem_rd_cap;
   logic [5:0]  reg_mem_wr_cap;
 
+  // Learning
+  logic                    learn_reg_hit;
+  logic [31:0]             learn_reg_rdata;
+  logic                    reg_lrn_static;
+  logic [3:0]              reg_lrn_static_n;
+  nb_core_t                reg_lrn_core;
+  logic [31:0]             lrn_reg_learn_l;
+  logic [31:0]             lrn_reg_learn_e;
+  logic [31:0]             lrn_reg_learn_e4;
+  logic                    lrn_l2_verdict_valid;
+  logic [NB_VERDICT_W-1:0] lrn_l2_verdict;
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -427,9 +439,56 @@ module nb_llc_slice
     .trk_reg_err          (trk_reg_err),
     .ing_reg_err_valid    (ing_reg_err_valid),
     .ing_reg_err          (ing_reg_err),
+    .learn_reg_hit        (learn_reg_hit),
+    .learn_reg_rdata      (learn_reg_rdata),
     .reg_mem_rd_cap       (reg_mem_rd_cap),
     .reg_mem_wr_cap       (reg_mem_wr_cap)
   );
+
+  // ---------------------------------------------------------------------------
+  // Learning and verdict
+  // ---------------------------------------------------------------------------
+
+  nb_learn_regs u_learn_regs (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .apb_slice_psel       (apb_slice_psel),
+    .apb_slice_penable    (apb_slice_penable),
+    .apb_slice_pwrite     (apb_slice_pwrite),
+    .apb_slice_paddr      (apb_slice_paddr),
+    .apb_slice_pwdata     (apb_slice_pwdata),
+    .apb_slice_pstrb      (apb_slice_pstrb),
+    .learn_reg_hit        (learn_reg_hit),
+    .learn_reg_rdata      (learn_reg_rdata),
+    .pipe_lrn_evt_valid_p5(pipe_lrn_evt_valid_p5),
+    .pipe_lrn_evt_p5      (pipe_lrn_evt_p5),
+    .reg_lrn_static       (reg_lrn_static),
+    .reg_lrn_static_n     (reg_lrn_static_n),
+    .reg_lrn_core         (reg_lrn_core),
+    .lrn_reg_learn_l      (lrn_reg_learn_l),
+    .lrn_reg_learn_e      (lrn_reg_learn_e),
+    .lrn_reg_learn_e4     (lrn_reg_learn_e4),
+    .lrn_l2_verdict_valid (lrn_l2_verdict_valid),
+    .lrn_l2_verdict       (lrn_l2_verdict)
+  );
+
+  nb_learn u_learn (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .pipe_lrn_evt_valid_p5(pipe_lrn_evt_valid_p5),
+    .pipe_lrn_evt_p5      (pipe_lrn_evt_p5),
+    .reg_lrn_static       (reg_lrn_static),
+    .reg_lrn_static_n     (reg_lrn_static_n),
+    .reg_lrn_core         (reg_lrn_core),
+    .lrn_reg_learn_l      (lrn_reg_learn_l),
+    .lrn_reg_learn_e      (lrn_reg_learn_e),
+    .lrn_reg_learn_e4     (lrn_reg_learn_e4),
+    .lrn_l2_verdict_valid (lrn_l2_verdict_valid),
+    .lrn_l2_verdict       (lrn_l2_verdict)
+  );
+
+  assign slice_l2_verdict_valid = lrn_l2_verdict_valid;
+  assign slice_l2_verdict       = lrn_l2_verdict;
 
 
   // ---------------------------------------------------------------------------
@@ -763,9 +822,6 @@ module nb_llc_slice
   // ---------------------------------------------------------------------------
   // Ports of units that are not built yet are held idle
   // ---------------------------------------------------------------------------
-
-  assign slice_l2_verdict_valid = 1'b0;
-  assign slice_l2_verdict       = '0;
 
   assign slice_io_awready = 1'b0;
   assign slice_io_wready  = 1'b0;

@@ -46,6 +46,10 @@ module nb_regs
   input  logic        ing_reg_err_valid,
   input  nb_err_evt_t ing_reg_err,
 
+  // Learning and statistics block
+  input logic        learn_reg_hit,
+  input logic [31:0] learn_reg_rdata,
+
   // Configuration
   output logic [5:0] reg_mem_rd_cap,
   output logic [5:0] reg_mem_wr_cap
@@ -59,7 +63,6 @@ module nb_regs
   localparam logic [NB_APB_ADDR_W-1:0] AddrStatus = 12'h010;
   localparam logic [NB_APB_ADDR_W-1:0] AddrIrqStatus = 12'h014;
   localparam logic [NB_APB_ADDR_W-1:0] AddrIrqEnable = 12'h018;
-  localparam logic [NB_APB_ADDR_W-1:0] AddrLearnCtrl = 12'h100;
   localparam logic [NB_APB_ADDR_W-1:0] AddrErrFirst = 12'h200;
   localparam logic [NB_APB_ADDR_W-1:0] AddrErrLast = 12'h224;
   localparam logic [NB_APB_ADDR_W-1:0] AddrErrCtrl = 12'h230;
@@ -189,7 +192,6 @@ module nb_regs
   logic [IrqBits-1:0] irq_status_q;
   logic [IrqBits-1:0] irq_enable_q;
   logic [IrqBits-1:0] irq_set;
-  logic [31:0]        learn_ctrl_q;
   logic [31:0]        mshr_caps_q;
   logic [31:0]        scrub_ctrl_q;
   logic [5:0]         read_cap_q;
@@ -293,23 +295,14 @@ module nb_regs
     return value;
   endfunction
 
-  function automatic logic [3:0] clamp_static_n(logic [3:0] value);
-    return (value > 4'd8) ? 4'd8 : value;
-  endfunction
-
   // Control registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      learn_ctrl_q <= 32'h0000_0030;
       read_cap_q   <= 6'd48;
       write_cap_q  <= 6'd48;
       mshr_caps_q  <= 32'h0000_0408;
       scrub_ctrl_q <= 32'h0400_0000;
     end else if (write_access) begin
-      if ((addr == AddrLearnCtrl) && apb_slice_pstrb[0]) begin
-        learn_ctrl_q[0]   <= apb_slice_pwdata[0];
-        learn_ctrl_q[7:4] <= clamp_static_n(apb_slice_pwdata[7:4]);
-      end
       if (addr == AddrMemCaps) begin
         if (apb_slice_pstrb[0]) read_cap_q <= clamp_cap(apb_slice_pwdata[5:0], 6'd48);
         if (apb_slice_pstrb[1]) write_cap_q <= clamp_cap(apb_slice_pwdata[13:8], 6'd48);
@@ -401,12 +394,9 @@ module nb_regs
 
   function automatic logic reserved_mapped(logic [NB_APB_ADDR_W-1:0] offset);
     if (offset[1:0] != 2'd0) return 1'b0;
-    if ((offset >= 12'h104) && (offset <= 12'h110)) return 1'b1;
-    if ((offset >= 12'h140) && (offset <= 12'h18C)) return 1'b1;
     if (offset == 12'h248) return 1'b1;
     if (offset == 12'h400) return 1'b1;
     if ((offset[11:8] == 4'h5) && (offset[3:0] == 4'h8)) return 1'b1;
-    if ((offset[11:8] == 4'h6) && (offset[3:0] != 4'hC)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -433,7 +423,6 @@ module nb_regs
       AddrStatus:    read_data = status_word;
       AddrIrqStatus: read_data = 32'(irq_status_q);
       AddrIrqEnable: read_data = 32'(irq_enable_q);
-      AddrLearnCtrl: read_data = learn_ctrl_q;
       AddrErrInfo: begin
         read_data[3:0]   = first_event_q.kind;
         read_data[7:4]   = first_event_q.way;
@@ -462,6 +451,10 @@ module nb_regs
           read_data = {16'd0, part_mask_q[addr[7:4]]};
         end else if ((addr[11:8] == 4'h5) && (addr[3:0] == 4'h4)) begin
           read_data = {16'd0, part_limit_q[addr[7:4]]};
+        end else if ((addr[11:8] == 4'h1) || (addr[11:8] == 4'h6)) begin
+          // Learning block, registered in the setup phase
+          read_hit  = learn_reg_hit;
+          read_data = learn_reg_rdata;
         end else begin
           // Mapped registers of blocks that are not built yet read as zero
           read_hit = reserved_mapped(addr);
