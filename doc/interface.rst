@@ -2337,7 +2337,9 @@ The registers sit on APB with a 12-bit byte address. Every register is 32
 bits wide and word aligned. ``slice_apb_pready`` is high in every access
 phase once the slice is out of reset, so accesses have no wait states, and
 ``slice_apb_prdata`` is valid in the access phase. Registers work during the
-initialization walk.
+initialization walk. A read in the learning and statistics blocks (0x100 to
+0x1FF and 0x600 to 0x6FF) returns the values held during the setup phase.
+It does not see a counter update made at the end of the setup phase or later.
 
 .. list-table::
    :header-rows: 1

@@ -42,6 +42,8 @@ Instance                Module              Job
 ``u_mem_port``          nb_mem_port         AXI4 master, write-pending table, caps
 ``u_egress``            nb_egress           DAT and RSP channels
 ``u_regs``              nb_regs             APB registers, error log, interrupt
+``u_learn``             nb_learn            class counters, threshold, verdict sideband
+``u_learn_regs``        nb_learn_regs       learning control and per-class statistics on APB
 ======================  ==================  =================================================
 
 Inside ``u_tag_pipe`` each bank is ``g_bank[b]`` with its rows in
@@ -176,7 +178,8 @@ Field                    What the tracker does
 A SnpShared answered with ``final_shared`` clear makes the tracker run a
 ``NB_OP_CLEANUP`` pass for that core (``rec.cleanup_core``) before it retires.
 
-Decisions by flow (baseline, before learning, partitions and bypass):
+Decisions by flow, where dead means the message's ``dead`` flag outside a
+sample set:
 
 =====================================  ==========================================================
 Pass                                   Plan and bank operations
@@ -193,10 +196,15 @@ ReadUnique, sharers or none, miss      snoop sharers, ``mem_read``, ``send_dat``
 Upgrade, requester in presence         snoop other sharers, ``send_rsp`` UpgradeGrant
                                        (dirty if the LLC copy was dirty), wait CompAck
 WriteBack, stale                       ``send_rsp`` WbAck
-WriteBack, LLC hit                     WRITE_BUF in place, ``bank_write``, ``send_rsp`` WbAck
-WriteBack, LLC miss                    allocate: victim READ_BUF into the spare when dirty,
+WriteBack, LLC hit                     WRITE_BUF in place, ``bank_write``, RRPV 3 when dead,
+                                       ``send_rsp`` WbAck
+WriteBack, LLC miss, live              allocate: victim READ_BUF into the spare when dirty,
                                        then WRITE_BUF, ``bank_write``, ``own_llc``, WbAck
-EvictNotice                            presence update only, ``send_rsp`` WbAck
+WriteBack, LLC miss, dead and dirty    allocate only into an invalid way at RRPV 3, else
+                                       ``mem_write``, WbAck
+WriteBack, LLC miss, dead and clean    dropped, WbAck
+EvictNotice                            presence update, RRPV 3 on an LLC hit when dead,
+                                       ``send_rsp`` WbAck
 Dirty LLC victim (spare)               ``bank_read``, ``mem_write``
 Back-invalidation (spare)              snoop every holder (SnpInvalidate), ``data_pass_if_dirty``
 Data pass of a back-invalidation       WRITE_BUF in place on an LLC hit, else into an invalid
@@ -292,6 +300,42 @@ Egress
 DAT merges the four bank hit FIFOs and tracker requests (which read the MSHR
 array), a whole line at a time. RSP takes tracker requests through a small
 FIFO. SNP is driven by the snoop engine.
+
+Learning and verdict
+--------------------
+
+P4 forms one learning event per pass (``nb_lrn_evt_t``) and P5 registers it.
+The event says whether the pass was a core read hit, a non-stale eviction, a
+dead hint, a bypass or an allocation, with the core, the class of the hit way
+or the message, the class allocated and whether the set is a sample set.
+``nb_learn`` counts only read hits and evictions in sample sets, and
+``nb_learn_regs`` counts the per-class statistics from the same event in all
+sets.
+
+The counters of all sixteen cores are flops. In the event's cycle the event
+core's counters are muxed out, incremented with saturation and written back,
+halved when the event makes the core's sample count wrap. There is one event
+per cycle, so a halving can only meet the increment of its own event, and the
+halving acts on the incremented value. The wrapping event also loads a
+snapshot of the incremented values, and two more stages follow:
+
+=====  ===========================================================================
+Cycle  Work
+=====  ===========================================================================
+t      counters updated, snapshot of the wrapping core loaded
+t+1    S = E0 + ... + E4, n from the leading-one positions of S and E4 (8 when
+       E4 is 0) or from ``STATIC_N``, registered
+t+2    (L << n) < E for classes 0 to 3, the core's four bits written into the
+       vector, pulse registered
+t+3    ``slice_l2_verdict_valid`` high with the new vector
+=====  ===========================================================================
+
+Only one core can wrap per event, so the threshold logic exists once, and
+wraps of different cores in back-to-back cycles each get their own pulse.
+
+``nb_learn_regs`` registers its read data in the APB setup phase, because its
+mux covers the statistics and the counters of sixteen cores. ``nb_regs`` only
+selects that register for addresses 0x100 to 0x1FF and 0x600 to 0x6FF.
 
 Signals between units
 ---------------------
@@ -484,4 +528,16 @@ Signal                          Type                   From, to     Meaning
 ``trk_reg_err``                 nb_err_evt_t           trk,regs
 ``reg_mem_rd_cap``              logic [5:0]            regs,mem     outstanding read cap (0 means 48)
 ``reg_mem_wr_cap``              logic [5:0]            regs,mem     outstanding write cap (0 means 48)
+``pipe_lrn_evt_valid_p5``       logic                  pipe,learn   learning and statistics event
+``pipe_lrn_evt_p5``             nb_lrn_evt_t           pipe,learn
+``reg_lrn_static``              logic                  regs,learn   ``NB_LEARN_CTRL.STATIC``
+``reg_lrn_static_n``            logic [3:0]            regs,learn   ``NB_LEARN_CTRL.STATIC_N``
+``reg_lrn_core``                nb_core_t              regs,learn   core shown on the counter read port
+``lrn_reg_learn_l``             logic [31:0]           learn,regs   ``NB_LEARN_L`` of that core
+``lrn_reg_learn_e``             logic [31:0]           learn,regs   ``NB_LEARN_E`` of that core
+``lrn_reg_learn_e4``            logic [31:0]           learn,regs   ``NB_LEARN_E4`` of that core
+``lrn_l2_verdict_valid``        logic                  learn,L2     verdict pulse, also counted in regs
+``lrn_l2_verdict``              logic [63:0]           learn,L2     verdict vector
+``learn_reg_hit``               logic                  regs         learning block address mapped, registered
+``learn_reg_rdata``             logic [31:0]           regs         learning block read data, registered
 ==============================  =====================  ===========  ==================================================

@@ -67,9 +67,14 @@ the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
 registers for identification, status, errors and caps.
 
-Not built yet: learning counters and the verdict sideband (the port is held
-idle), dead-hint bypass decisions beyond what the allocation table does with
-the dead flag, partitions and occupancy, the AXI4 I/O slave and stash
+Replacement and learning follow the hierarchy-aware policy: dead hints and
+the allocate, send-to-memory or drop decision for write-backs and notices,
+sample sets that run plain SRRIP, per-core class counters that halve every
+128 sample evictions, the dynamic or static power-of-two threshold, the
+64-bit verdict sideband, and the per-class statistics and per-core counters
+on APB.
+
+Not built yet: partitions and occupancy, the AXI4 I/O slave and stash
 (its ports are held idle), atomics, maintenance (range, set/way and full
 flush), the damaged-mark clear, the patrol scrubber, `make synth` and
 `make pnr`.
