@@ -551,6 +551,9 @@ module nb_ref_model
 
   function automatic void set_holder(input nb_line_addr_t line, input int core,
                                      input nb_mesi_e state);
+    if (!core_state.exists(line)) begin
+      for (int c = 0; c < NB_CORES; c++) core_state[line][c] = NB_MESI_I;
+    end
     core_state[line][core] = state;
   endfunction
 
@@ -1150,12 +1153,15 @@ module nb_ref_model
     end
   endfunction
 
+  // Built once at time zero. A test of the columns' first entry would not do,
+  // because arrays start random under --x-initial unique.
+  initial begin
+    make_columns(7);
+    make_columns(8);
+  end
+
   function automatic logic [7:0] hsiao(input int r, input int width, input logic [63:0] data);
     logic [7:0] check = '0;
-    if (columns7[0] == '0) begin
-      make_columns(7);
-      make_columns(8);
-    end
     for (int i = 0; i < width; i++) begin
       if (data[i]) check ^= r == 7 ? columns7[i] : columns8[i];
     end
@@ -1383,12 +1389,12 @@ module nb_ref_model
   endfunction
 
   function automatic void replay_req(input nb_req_msg_t msg);
-    int unsigned before = 0;
-    int unsigned after = 0;
-    foreach (stat_hits[k]) before += stat_hits[k];
+    int unsigned hits_earlier = 0;
+    int unsigned hits_later = 0;
+    foreach (stat_hits[k]) hits_earlier += stat_hits[k];
     on_req(msg);
-    foreach (stat_hits[k]) after += stat_hits[k];
-    replay_read_hits += after - before;
+    foreach (stat_hits[k]) hits_later += stat_hits[k];
+    replay_read_hits += hits_later - hits_earlier;
     replay_complete();
   endfunction
 
