@@ -171,8 +171,9 @@ module nb_ref_model
     return int'(nb_sf_set_of(line, LLC_SETS) >> NB_BANK_W);
   endfunction
 
+  // Sample sets: address bits [13:8] repeat bits [7:6], at both sizes
   function automatic bit sample (input nb_line_addr_t line);
-    return nb_is_sample_set(nb_llc_set_of(line, LLC_SETS));
+    return line[7:2] == {3{line[1:0]}};
   endfunction
 
   function automatic nb_line_addr_t sf_line(input int bank, input int row,
@@ -550,6 +551,9 @@ module nb_ref_model
 
   function automatic void set_holder(input nb_line_addr_t line, input int core,
                                      input nb_mesi_e state);
+    if (!core_state.exists(line)) begin
+      for (int c = 0; c < NB_CORES; c++) core_state[line][c] = NB_MESI_I;
+    end
     core_state[line][core] = state;
   endfunction
 
@@ -1149,12 +1153,15 @@ module nb_ref_model
     end
   endfunction
 
+  // Built once at time zero. A test of the columns' first entry would not do,
+  // because arrays start random under --x-initial unique.
+  initial begin
+    make_columns(7);
+    make_columns(8);
+  end
+
   function automatic logic [7:0] hsiao(input int r, input int width, input logic [63:0] data);
     logic [7:0] check = '0;
-    if (columns7[0] == '0) begin
-      make_columns(7);
-      make_columns(8);
-    end
     for (int i = 0; i < width; i++) begin
       if (data[i]) check ^= r == 7 ? columns7[i] : columns8[i];
     end
@@ -1358,6 +1365,43 @@ module nb_ref_model
   task automatic ref_compare_all();
     ref_compare_rows(-1, 0);
   endtask
+
+  // Replay of logged messages, without the answers of the L2s. Every
+  // operation completes at once, as a conforming L2 answers when its own
+  // state is not known here: an owner keeps S and returns clean data, and
+  // back-invalidated holders return no dirty data. Only the LLC policy and
+  // the counters are of use afterwards.
+  int unsigned replay_read_hits;
+
+  function automatic void replay_complete();
+    int ids[$];
+    foreach (ops[id]) ids.push_back(id);
+    foreach (ids[i]) begin
+      if (ops[ids[i]].owner >= 0) begin
+        ops[ids[i]].owner_data = 1'b1;
+        ops[ids[i]].owner_kept = ops[ids[i]].snoop_op == NB_SNP_SHARED;
+      end
+      ops[ids[i]].answers_due = '0;
+      finish_op(ids[i]);
+    end
+    expects.delete();
+    verdicts_due.delete();
+  endfunction
+
+  function automatic void replay_req(input nb_req_msg_t msg);
+    int unsigned hits_earlier = 0;
+    int unsigned hits_later = 0;
+    foreach (stat_hits[k]) hits_earlier += stat_hits[k];
+    on_req(msg);
+    foreach (stat_hits[k]) hits_later += stat_hits[k];
+    replay_read_hits += hits_later - hits_earlier;
+    replay_complete();
+  endfunction
+
+  function automatic void replay_wb(input nb_wb_msg_t msg);
+    pass_evict(msg);
+    replay_complete();
+  endfunction
 
   // Predicted state for tests
   function automatic nb_llc_entry_t ref_llc_way(input int bank, input int row, input int way);
