@@ -141,7 +141,7 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - n = 8 when E4 is zero, so a class is dead only with evictions and no
        hits.
-     - Unit test ``tb_learn`` (not yet written, learning is not built)
+     - Unit tests ``tb_learn`` and ``tb_verdict`` (both pass)
    * - R14
      - A data double-bit error was logged again on every read and scrub of
        the line.
