@@ -12,14 +12,21 @@ task automatic top_policy_hits();
   int writeback_index;
   longint difference;
   bit wb_open;
+  int dead_messages;
+  logic [NB_VERDICT_W-1:0] dead_vector;
 
   wait_init();
+  dead_vector = '0;
   operations = 400;
   void'($value$plusargs("ops=%d", operations));
   max_cycles = 2_000_000;
 
   // The footprint is near the LLC's capacity and several times the L2s', so
   // evicted lines come back as LLC hits and the LLC replaces lines.
+  // Cores 0 to 7 take C0 and C1 as dead from the start, so dead notices,
+  // dead WriteBacks and their bypasses run under full traffic too
+  for (int core = 0; core < 8; core++) dead_vector[4*core+:2] = 2'b11;
+  u_l2.l2_set_verdict(dead_vector);
   l2_set_capacity(32);
   l2_set_backpressure(10, 10, 10);
   u_l2.l2_set_traffic_mix(10, 10, 0);
@@ -32,6 +39,9 @@ task automatic top_policy_hits();
   wait fork;
   l2_flush_all();
   wait_quiet();
+
+  dead_messages = 0;
+  foreach (wb_log[i]) if (wb_log[i].msg.last && wb_log[i].msg.dead) dead_messages++;
 
   // Slice hits: read data with c4 set, counted once per line
   slice_hits = 0;
@@ -66,8 +76,9 @@ task automatic top_policy_hits();
 
   difference = longint'(slice_hits) - longint'(replay_hits);
   if (difference < 0) difference = -difference;
-  $display("policy hits: slice %0d, reference model replay %0d, %0d REQ and %0d WB flits",
-           slice_hits, replay_hits, req_log.size(), wb_log.size());
+  $display("policy hits: slice %0d, reference model replay %0d, %0d REQ and %0d WB flits, %0d dead messages",
+           slice_hits, replay_hits, req_log.size(), wb_log.size(), dead_messages);
+  tb_check(dead_messages > 0, "no eviction message carried a dead flag");
   tb_check(replay_hits > 100, $sformatf("only %0d hits in the replay", replay_hits));
   tb_check(difference * 50 <= longint'(replay_hits),
            $sformatf("slice hits %0d differ from the replay's %0d by more than 2%%", slice_hits,

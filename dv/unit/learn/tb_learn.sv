@@ -436,7 +436,9 @@ module tb_learn;
     for (int i = 0; i < 96; i++) sample_evict(9, 4);
     check(model_verdict[4*9+1] == 1'b0, "n = 0: L(1) = E(1) = 32 dead");
 
-    // Largest dynamic n from events: S = 128, E4 = 1, n = 7
+    // Largest dynamic n from events: S = 128, E4 = 1, n = 7. A core's E sum
+    // at its verdict is half the last one plus 128, so it stays below 256 and
+    // n = 8 to 10 cannot occur with E4 non-zero.
     for (int i = 0; i < 127; i++) sample_evict(10, 0);
     sample_hit(10, 0);
     sample_evict(10, 4);
