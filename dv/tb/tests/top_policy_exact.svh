@@ -10,6 +10,7 @@ task automatic top_policy_exact();
   int dead_messages;
   int dead_notices;
   int notices;
+  int dead_writebacks;
   logic [63:0] state;
 
   wait_init();
@@ -49,9 +50,17 @@ task automatic top_policy_exact();
     core = random_below(state, 100) < 75 ? 0 : 1 + random_below(state, 3);
     if (random_below(state, 100) < 70) set = policy_sample_sets[random_below(state, 4)];
     else set = policy_plain_sets[random_below(state, 4)];
-    tag = random_below(state, 100) < 50 ? random_below(state, 6) : random_below(state, tags);
-    address = llc_line(set, tag, 3) + nb_addr_t'(8 * random_below(state, 8));
+    // Loads mostly reuse a few hot lines. Stores and prefetches mostly go to
+    // cold lines that are seldom read again, so C0 and C2 die and dirty dead
+    // lines are written back.
     roll = random_below(state, 100);
+    if (roll >= 15 && roll < 45) begin
+      if (random_below(state, 100) < 80) tag = 6 + random_below(state, 2 * tags - 6);
+      else tag = random_below(state, 6);
+    end else begin
+      tag = random_below(state, 100) < 60 ? random_below(state, 6) : random_below(state, tags);
+    end
+    address = llc_line(set, tag, 3) + nb_addr_t'(8 * random_below(state, 8));
 
     if (roll < 15) begin
       // Evict a line the core holds, if it holds one of the few tried
@@ -59,7 +68,8 @@ task automatic top_policy_exact();
       found = 1'b0;
       for (int attempt = 0; attempt < 8 && !found; attempt++) begin
         nb_addr_t candidate;
-        candidate = llc_line(sets[random_below(state, sets.size())], random_below(state, tags), 3);
+        candidate = llc_line(sets[random_below(state, sets.size())], random_below(state, 2 * tags),
+                             3);
         if (u_l2.l2_holds(core, candidate, held)) begin
           l2_evict(core, candidate);
           found = 1'b1;
@@ -102,22 +112,25 @@ task automatic top_policy_exact();
   dead_messages = 0;
   dead_notices = 0;
   notices = 0;
+  dead_writebacks = 0;
   foreach (wb_log[i]) begin
     if (wb_log[i].msg.last || wb_log[i].msg.op == NB_WB_EVICT_NOTICE) begin
       if (wb_log[i].msg.dead) dead_messages++;
       if (wb_log[i].msg.op == NB_WB_EVICT_NOTICE) notices++;
       if (wb_log[i].msg.op == NB_WB_EVICT_NOTICE && wb_log[i].msg.dead) dead_notices++;
+      if (wb_log[i].msg.op == NB_WB_WRITE_BACK && wb_log[i].msg.dead) dead_writebacks++;
     end
   end
-  $display("policy exact: %0d operations, %0d verdict pulses (%0d in dynamic mode), %0d dead eviction messages (%0d notices of %0d), %0d register reads",
+  $display("policy exact: %0d operations, %0d verdict pulses (%0d in dynamic mode), %0d dead eviction messages (%0d notices of %0d, %0d WriteBacks), %0d register reads",
            operations, verdict_log.size(), pulses_at_switch, dead_messages, dead_notices, notices,
-           policy_register_reads);
+           dead_writebacks, policy_register_reads);
   policy_check_all_registers("end");
   u_l2.u_ref.ref_compare_all();
   tb_check(pulses_at_switch >= 2, "fewer than two halvings in dynamic mode");
   tb_check(verdict_log.size() - pulses_at_switch >= 2, "fewer than two halvings in static mode");
   tb_check(dead_messages > 0, "no eviction message carried a dead flag");
   tb_check(dead_notices > 0, "no dead EvictNotice was sent");
+  tb_check(dead_writebacks > 0, "no dead WriteBack was sent");
 
   // Occupancy last, because it belongs to the partition registers
   policy_reg_check(NB_PART_BASE + 12'h8, "occupancy of partition 0 at the end");
