@@ -287,6 +287,20 @@ module nb_l2_cluster
         end
       end
 
+      // Eviction messages follow the verdict rules: no dead flag in a sample
+      // set or on C4, and a dead or C4 clean line goes as a notice
+      if (l2_slice_wb_valid && slice_l2_wb_ready && !wb_open) begin
+        if (l2_slice_wb_msg.dead && l2_slice_wb_msg.line[7:2] == {3{l2_slice_wb_msg.line[1:0]}})
+          cluster_error($sformatf("dead eviction of line 0x%011h in a sample set",
+                                  l2_slice_wb_msg.line));
+        if (l2_slice_wb_msg.dead && l2_slice_wb_msg.cls == NB_CLASS_C4)
+          cluster_error($sformatf("dead eviction of C4 line 0x%011h", l2_slice_wb_msg.line));
+        if (l2_slice_wb_msg.op == NB_WB_WRITE_BACK && !l2_slice_wb_msg.dirty &&
+            (l2_slice_wb_msg.dead || l2_slice_wb_msg.cls == NB_CLASS_C4))
+          cluster_error($sformatf("clean dead or C4 line 0x%011h sent as a WriteBack",
+                                  l2_slice_wb_msg.line));
+      end
+
       // Our own multi-flit messages keep their header
       if (l2_slice_wb_valid && slice_l2_wb_ready) begin
         if (wb_open && (l2_slice_wb_msg.core != wb_first.core ||

@@ -47,8 +47,8 @@ task automatic top_policy_exact();
 
     // Core 0 carries most of the traffic, mostly in sample sets, so that its
     // counters halve several times. Cores 1 to 3 share its lines.
-    core = random_below(state, 100) < 75 ? 0 : 1 + random_below(state, 3);
-    if (random_below(state, 100) < 70) set = policy_sample_sets[random_below(state, 4)];
+    core = random_below(state, 100) < 85 ? 0 : 1 + random_below(state, 3);
+    if (random_below(state, 100) < 80) set = policy_sample_sets[random_below(state, 4)];
     else set = policy_plain_sets[random_below(state, 4)];
     // Loads mostly reuse a few hot lines. Stores and prefetches mostly go to
     // cold lines that are seldom read again, so C0 and C2 die and dirty dead
