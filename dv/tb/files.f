@@ -6,4 +6,5 @@
 dv/tb/nb_axi_mem.sv
 dv/tb/nb_apb_bfm.sv
 dv/tb/nb_io_bfm.sv
+dv/tb/nb_ref_features.sv
 dv/tb/tb_top.sv

@@ -18,6 +18,8 @@ module nb_apb_bfm
 );
 
   int timeout_cycles = 2000;
+  // A register test turns this off to probe misaligned addresses
+  bit check_alignment = 1'b1;
   int errors = 0;
   string first_error = "";
   bit busy = 1'b0;
@@ -45,7 +47,7 @@ module nb_apb_bfm
     int waited;
     while (busy) @(posedge clk);
     busy = 1'b1;
-    if (address[1:0] != 2'b00) fail($sformatf("unaligned register address %h", address));
+    if (check_alignment && address[1:0] != 2'b00) fail($sformatf("unaligned register address %h", address));
     @(posedge clk);
     apb_slice_psel <= 1'b1;
     apb_slice_penable <= 1'b0;
@@ -83,6 +85,13 @@ module nb_apb_bfm
                                 output logic slverr);
     logic [31:0] unused_data;
     transfer(1'b1, address, data, 4'hF, unused_data, slverr);
+  endtask
+
+  // Any access, with its own strobes, returning PSLVERR to the caller
+  task automatic apb_access(input logic write, input logic [NB_APB_ADDR_W-1:0] address,
+                            input logic [31:0] wdata, input logic [3:0] strobe,
+                            output logic [31:0] rdata, output logic slverr);
+    transfer(write, address, wdata, strobe, rdata, slverr);
   endtask
 
   task automatic apb_read(input logic [NB_APB_ADDR_W-1:0] address, output logic [31:0] data,

@@ -1,1 +1,9 @@
 // Top-level tests: atomics, maintenance, scrubber, errors and registers
+
+`include "final_flush_check.svh"
+`include "top_r7_final_flush.svh"
+`include "top_flush_under_traffic.svh"
+`include "top_reclaim_mask_change.svh"
+`include "top_maint_share.svh"
+`include "top_uc5_error_injection.svh"
+`include "top_registers.svh"

@@ -31,6 +31,8 @@ task automatic top_r3_llc_victim_busy();
   logic [1:0] resp;
   logic error;
   bit stash_done;
+  io_posted_t stash_write;
+  longint command_written;
   longint start;
 
   wait_init();
@@ -79,7 +81,8 @@ task automatic top_r3_llc_victim_busy();
   fork
     begin
       stash_done = 1'b0;
-      u_io.io_write(target + 8, 8, payload, 1'b1, 4'd0, 8'd3, 2'b01, resp);
+      io_post(target + 8, payload, 1'b1, 4'd0, 8'd3, stash_write);
+      io_finish(stash_write, resp);
       stash_done = 1'b1;
       tb_check(resp == 2'b00, "stash not OKAY");
     end
@@ -113,10 +116,19 @@ task automatic top_r3_llc_victim_busy();
       // The target was allocated first into an empty set, so it sits in way 0
       reg_write(NB_MAINT_SETWAY, {12'd0, 4'd0, 5'd0, 11'(92)});
       reg_write(NB_MAINT_CMD, 32'(MAINT_SETWAY_CLEAN_INVALIDATE));
+      command_written = cycle;
     end
   join
   tb_check(!error && old_value == owner_value, "atomic under set/way returned a wrong old value");
+  tb_check(command_written < longint'(dat_log[find_dat(9, req_log[find_req(9, line_of(target), start)].msg.txn, start)].cycle),
+           "window not reached: the set/way command came after the atomic's answer");
   wait_status(STATUS_MAINT_DONE, 5000, "set/way clean-invalidate");
+  wait_quiet();
+  // The command waited for the atomic, then cleaned its result to memory
+  tb_check(llc_way_of(target) < 0, "the set/way clean-invalidate left the atomic's line in way 0");
+  tb_check(memory_word(target) == 64'h5157_5157_5157_5157, $sformatf(
+           "memory holds %h after the set/way clean-invalidate, expected the atomic's result",
+           memory_word(target)));
   l2_set_snoop_delay(1, 0, 0);
   wait_quiet();
   load_expect(10, target, 64'h5157_5157_5157_5157, "atomic result after set/way");

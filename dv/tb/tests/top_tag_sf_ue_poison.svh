@@ -15,6 +15,8 @@ task automatic clear_damage();
     if (polls > 2000) tb_fail("damaged-mark clear never finished");
   end while (status[2]);
   tb_check(status[1:0] == 2'b00, "damage status not zero after the clear");
+  reg_read(12'h244, status);
+  tb_check(status == 32'd0, $sformatf("NB_DAMAGE_COUNT reads %h after the clear", status));
 endtask
 
 // One injected error counts once. The count is read again later, with the
@@ -61,6 +63,9 @@ task automatic top_tag_sf_ue_poison();
   check_error_count(NB_ERR_TAG_UE, "NB_ERR_TAG_UE");
   reg_read(NB_DAMAGE_STATUS, register_value);
   tb_check(register_value[0], "LLC damaged mark not reported");
+  reg_read(12'h244, register_value);
+  tb_check(register_value == 32'h0000_0001, $sformatf(
+           "NB_DAMAGE_COUNT reads %h after one damaged LLC row", register_value));
   reg_read(NB_IRQ_STATUS, register_value);
   tb_check(register_value[IRQ_TAG_UE], "no TAG_UE interrupt status");
   tb_check(slice_irq, "interrupt not raised for an enabled TAG_UE");
@@ -83,6 +88,9 @@ task automatic top_tag_sf_ue_poison();
   check_error_count(NB_ERR_SF_UE, "NB_ERR_SF_UE");
   reg_read(NB_DAMAGE_STATUS, register_value);
   tb_check(register_value[1], "SF damaged mark not reported");
+  reg_read(12'h244, register_value);
+  tb_check(register_value == 32'h0001_0000, $sformatf(
+           "NB_DAMAGE_COUNT reads %h after one damaged SF row", register_value));
   reg_read(NB_IRQ_STATUS, register_value);
   tb_check(register_value[IRQ_SF_UE], "no SF_UE interrupt status");
   expect_poison(8, lines[2], 1'b1, "line with no SF entry in the damaged SF set");
