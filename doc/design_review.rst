@@ -34,7 +34,8 @@ A failing test stays in ``make test`` and is listed in
      - A tracker retires only after its last W beat. The memory port keeps a
        write-pending table from AW to B, and any AR or AW for a pending line
        waits for that B.
-     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes, its I/O and atomic parts need units not built)
+     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes,
+       its I/O and atomic parts need the I/O port and atomics, not on main)
    * - R2
      - A fill for line X is outstanding in a full SF set when a ReadShared of
        Y in the same set picks X's entry as victim. The back-invalidation
@@ -53,7 +54,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
        passes skip owned ways and come back to them.
-     - ``top_r3_llc_victim_busy`` (fails, known issue: needs atomics and stash, not built)
+     - ``top_r3_llc_victim_busy`` (fails, known issue: needs atomics, stash
+       and set/way maintenance, not on main)
    * - R4
      - A dead dirty write-back drains to memory from a WBB. A ReadShared
        takes the line from the WBB, writes it and retires. A later ReadShared
@@ -72,7 +74,9 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - A write with the same AWID takes effect only after the previous one
        has every snoop answer and its data in place.
-     - ``top_r5_io_same_id_order`` (not yet written, the I/O port is not built)
+     - ``top_r5_io_same_id_order``, with ``top_io_same_line_ids`` for
+       same-ID and different-ID writes to one line (both fail, known issue:
+       the I/O port is not on main)
    * - R6
      - The sample-set rule looked at address bits [7:0]. Bits [5:0] are the
        line offset, so it could not pick 16 sets in 1024, and L2s would treat
@@ -91,7 +95,9 @@ A failing test stays in ``make test`` and is listed in
      - Back-invalidations started by maintenance never allocate, and while a
        flush runs no dirty data stays in the LLC. Done waits for the B of
        every write.
-     - ``top_r7_final_flush`` (not yet written, maintenance is not built)
+     - ``top_r7_final_flush``, which ends with L2s holding lines
+       exclusively and compares memory alone after the flush (fails, known
+       issue: the full flush is not on main)
    * - R8
      - A double-bit error returns a line poisoned to a core, which later
        writes it back. The WB channel had no poison, so the LLC stored it
@@ -99,7 +105,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - Per-beat poison on WB and SNPRSP data, kept through the line buffers,
        the data array's poison pattern and WUSER.
-     - ``top_r8_poison_wb`` (fails, known issue: needs the full flush, not built)
+     - ``top_r8_poison_wb`` (fails, known issue: needs the full flush, not
+       on main)
    * - R9
      - Partition 2's limit is lowered, or its mask moved to other ways.
        Every allocation replaces one of its own lines, so its occupancy never
@@ -108,7 +115,10 @@ A failing test stays in ``make test`` and is listed in
      - Such a write starts a reclaim walk that cleans and invalidates the
        partition's lines outside its mask, and inside it while over the
        limit.
-     - ``top_r9_partition_change`` (not yet written, partitions are not built)
+     - ``top_r9_partition_change``, ``top_uc4_partitions_stash`` and
+       ``top_reclaim_mask_change``, with a monitor that checks every
+       allocation and every cycle against the masks and limits in force
+       (all fail, known issue: partitions are not on main)
    * - R10
      - The first pipeline stage did arbitration, the address mux, an
        80-entry CAM and the chain link in one cycle, about 4.1 ns against a
@@ -135,7 +145,8 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - No decrement on a tag double-bit error. A reclaim walk or a full
        flush recounts.
-     - ``top_r12_tag_ue_occupancy`` (not yet written, partitions are not built)
+     - ``top_r12_tag_ue_occupancy`` (fails, known issue: partitions, the
+       reclaim walk and the full flush are not on main)
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
@@ -147,13 +158,17 @@ A failing test stays in ``make test`` and is listed in
        the line.
      - Minor
      - The beat is rewritten with the poison pattern, which is not logged.
-     - Unit test ``tb_data_array`` (passes)
+     - Unit test ``tb_data_array`` (passes). At the top level,
+       ``top_uc5_error_injection`` (repeated reads) and ``top_scrub_errors``
+       (repeated scrub passes) count the error once (both fail, known issue:
+       see the known-issues list)
    * - R15
      - A slice reset in mid-burst left the memory controller and the I/O
        master with half-done AXI transfers.
      - Minor
      - The memory controller and the I/O master share the slice's reset.
-     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port, not built)
+     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port,
+       not on main)
    * - R16
      - At the pnr size the slice keeps all its logic, 60,000 to 80,000
        cells, above the 40,000 cells that route as one block here.
@@ -198,7 +213,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The LLC is walked before the SF. While a flush runs, every dirty
        result goes to memory and none allocates dirty. Done waits for every B.
-     - ``top_flush_under_traffic`` (not yet written, maintenance is not built)
+     - ``top_flush_under_traffic`` (fails, known issue: the full flush is
+       not on main)
    * - S4
      - A double-bit error in an LLC tag way or an SF way invalidated the
        entry, and later reads of lines it covered got stale data from memory

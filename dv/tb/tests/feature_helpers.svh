@@ -1,5 +1,8 @@
 // Helpers for the partition, I/O, atomic and maintenance tests
 
+`ifndef NB_FEATURE_HELPERS_SVH
+`define NB_FEATURE_HELPERS_SVH
+
 // ---------------------------------------------------------------------------
 // I/O writes and reads, told to the scoreboard
 // ---------------------------------------------------------------------------
@@ -383,3 +386,5 @@ task automatic part_check_registers(input string what);
                         value[15:0], part_count[p]));
   end
 endtask
+
+`endif

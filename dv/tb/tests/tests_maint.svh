@@ -7,3 +7,5 @@
 `include "top_maint_share.svh"
 `include "top_uc5_error_injection.svh"
 `include "top_registers.svh"
+`include "top_r12_tag_ue_occupancy.svh"
+`include "top_scrub_errors.svh"

@@ -3,6 +3,8 @@
 // memory by a ReadShared, an I/O write that bypasses the LLC, and an atomic
 // result that bypasses the LLC because no partition may allocate.
 
+`include "feature_helpers.svh"
+
 // Whether a write of the line, issued at or after a cycle, still had no B at
 // another cycle, from the logs
 function automatic bit write_open_at(nb_line_addr_t line, longint since, longint at);

@@ -3,6 +3,8 @@
 // set/way clean-invalidate is aimed at the atomic's way. No other operation
 // may take or touch the busy way.
 
+`include "feature_helpers.svh"
+
 // Fill a set with sixteen clean lines, all at RRPV 0 after a read hit, so
 // the plain victim choice would take way 0 (the target line).
 task automatic fill_set_hit(input int set, input int region, input int first_core,

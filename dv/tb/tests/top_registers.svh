@@ -3,6 +3,15 @@
 // honours the byte strobes, read-only registers ignore writes, and every
 // unmapped or misaligned address answers PSLVERR with a read of zero.
 
+int register_mismatches = 0;
+
+// Every mismatch is printed, so one run lists them all
+function automatic void reg_expect(input bit condition, input string what);
+  if (condition) return;
+  register_mismatches++;
+  $display("register mismatch: %s", what);
+endfunction
+
 task automatic top_registers();
   nb_ref_features_pkg::reg_def_t regs[$];
   logic [31:0] value;
@@ -16,9 +25,9 @@ task automatic top_registers();
   // Reset values
   foreach (regs[i]) begin
     u_apb.apb_access(1'b0, regs[i].address, 32'd0, 4'd0, value, slverr);
-    tb_check(!slverr, $sformatf("%s (%h) answered PSLVERR on a read", regs[i].name,
+    reg_expect(!slverr, $sformatf("%s (%h) answered PSLVERR on a read", regs[i].name,
                                 regs[i].address));
-    tb_check(value == regs[i].reset_value, $sformatf("%s (%h) reads %h after reset, expected %h",
+    reg_expect(value == regs[i].reset_value, $sformatf("%s (%h) reads %h after reset, expected %h",
                                                      regs[i].name, regs[i].address, value,
                                                      regs[i].reset_value));
   end
@@ -34,10 +43,10 @@ task automatic top_registers();
           logic [31:0] pattern;
           pattern = k == 0 ? 32'hFFFF_FFFF : (k == 1 ? 32'h0 : 32'hA5A5_5A5A);
           u_apb.apb_access(1'b1, r.address, pattern, 4'hF, value, slverr);
-          tb_check(!slverr, $sformatf("%s answered PSLVERR on a write", r.name));
+          reg_expect(!slverr, $sformatf("%s answered PSLVERR on a write", r.name));
           u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
           expected = nb_ref_features_pkg::reg_after_write(r, pattern);
-          tb_check(value == expected, $sformatf("%s: wrote %h, read %h, expected %h", r.name,
+          reg_expect(value == expected, $sformatf("%s: wrote %h, read %h, expected %h", r.name,
                                                 pattern, value, expected));
         end
         // Byte strobes: write ones through one byte over a zero value
@@ -49,25 +58,25 @@ task automatic top_registers();
           u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
           expected = nb_ref_features_pkg::reg_after_write(
               r, (previous & ~(32'hFF << (8 * lane))) | (32'hFF << (8 * lane)));
-          tb_check(value == expected, $sformatf("%s: strobe %b gave %h, expected %h", r.name,
+          reg_expect(value == expected, $sformatf("%s: strobe %b gave %h, expected %h", r.name,
                                                 4'(1 << lane), value, expected));
         end
         u_apb.apb_access(1'b1, r.address, r.reset_value, 4'hF, value, slverr);
         u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
-        tb_check(value == r.reset_value, $sformatf("%s does not return to its reset value", r.name));
+        reg_expect(value == r.reset_value, $sformatf("%s does not return to its reset value", r.name));
       end
       nb_ref_features_pkg::REG_RO: begin
         // Status, configuration and counters ignore writes without an error
         u_apb.apb_access(1'b1, r.address, ~r.reset_value, 4'hF, value, slverr);
-        tb_check(!slverr, $sformatf("%s answered PSLVERR on a write to a read-only register",
+        reg_expect(!slverr, $sformatf("%s answered PSLVERR on a write to a read-only register",
                                     r.name));
         u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
-        tb_check(value == r.reset_value, $sformatf("%s changed to %h on a write", r.name, value));
+        reg_expect(value == r.reset_value, $sformatf("%s changed to %h on a write", r.name, value));
       end
       nb_ref_features_pkg::REG_W1C: begin
         u_apb.apb_access(1'b1, r.address, 32'hFFFF_FFFF, 4'hF, value, slverr);
         u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
-        tb_check(!slverr && value == 32'd0, $sformatf("%s reads %h after a write of ones", r.name,
+        reg_expect(!slverr && value == 32'd0, $sformatf("%s reads %h after a write of ones", r.name,
                                                       value));
       end
       default: begin
@@ -75,15 +84,15 @@ task automatic top_registers();
         // maintenance write with a reserved opcode, which is rejected
         if (r.address == NB_MAINT_CMD) begin
           u_apb.apb_access(1'b1, r.address, 32'h0000_0007, 4'hF, value, slverr);
-          tb_check(!slverr, "NB_MAINT_CMD answered PSLVERR");
+          reg_expect(!slverr, "NB_MAINT_CMD answered PSLVERR");
           reg_read(NB_STATUS, value);
-          tb_check(value[STATUS_MAINT_REJECTED], "a reserved maintenance opcode was not rejected");
+          reg_expect(value[STATUS_MAINT_REJECTED], "a reserved maintenance opcode was not rejected");
         end else begin
           u_apb.apb_access(1'b1, r.address, 32'h0000_0001, 4'hF, value, slverr);
-          tb_check(!slverr, $sformatf("%s answered PSLVERR on a write", r.name));
+          reg_expect(!slverr, $sformatf("%s answered PSLVERR on a write", r.name));
         end
         u_apb.apb_access(1'b0, r.address, 32'd0, 4'd0, value, slverr);
-        tb_check(!slverr && value == 32'd0, $sformatf("write-only %s reads %h", r.name, value));
+        reg_expect(!slverr && value == 32'd0, $sformatf("write-only %s reads %h", r.name, value));
       end
     endcase
   end
@@ -98,9 +107,9 @@ task automatic top_registers();
     end
     unmapped++;
     u_apb.apb_access(1'b1, 12'(address), 32'hFFFF_FFFF, 4'hF, value, slverr);
-    tb_check(slverr, $sformatf("write to unmapped address %h answered no PSLVERR", address));
+    reg_expect(slverr, $sformatf("write to unmapped address %h answered no PSLVERR", address));
     u_apb.apb_access(1'b0, 12'(address), 32'd0, 4'd0, value, slverr);
-    tb_check(slverr && value == 32'd0, $sformatf(
+    reg_expect(slverr && value == 32'd0, $sformatf(
              "read of unmapped address %h gave %h, PSLVERR %0d", address, value, slverr));
   end
 
@@ -108,10 +117,10 @@ task automatic top_registers();
   u_apb.check_alignment = 1'b0;
   for (int offset = 1; offset < 4; offset++) begin
     u_apb.apb_access(1'b0, 12'(12'h000 + offset), 32'd0, 4'd0, value, slverr);
-    tb_check(slverr && value == 32'd0, $sformatf("misaligned read at %h gave %h, PSLVERR %0d",
+    reg_expect(slverr && value == 32'd0, $sformatf("misaligned read at %h gave %h, PSLVERR %0d",
                                                  offset, value, slverr));
     u_apb.apb_access(1'b1, 12'(12'h018 + offset), 32'hFFFF_FFFF, 4'hF, value, slverr);
-    tb_check(slverr, $sformatf("misaligned write at %h answered no PSLVERR", 12'h018 + offset));
+    reg_expect(slverr, $sformatf("misaligned write at %h answered no PSLVERR", 12'h018 + offset));
   end
   u_apb.check_alignment = 1'b1;
 
@@ -119,12 +128,14 @@ task automatic top_registers();
   foreach (regs[i]) begin
     if (regs[i].address == NB_STATUS || regs[i].address == NB_IRQ_STATUS) continue;
     reg_read(regs[i].address, value);
-    tb_check(value == regs[i].reset_value, $sformatf(
+    reg_expect(value == regs[i].reset_value, $sformatf(
              "%s reads %h after the unmapped and misaligned accesses, expected %h", regs[i].name,
              value, regs[i].reset_value));
   end
   $display("registers: %0d mapped and %0d unmapped words checked", mapped, unmapped);
-  tb_check(mapped == regs.size(), "register map and address sweep disagree");
+  reg_expect(mapped == regs.size(), "register map and address sweep disagree");
+  if (register_mismatches != 0)
+    tb_fail($sformatf("%0d register mismatches, the first printed above", register_mismatches));
 endtask
 
 `NB_TOP_TEST(top_registers)

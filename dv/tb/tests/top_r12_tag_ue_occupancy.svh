@@ -1,0 +1,56 @@
+// A tag double-bit error invalidates a way of partition 7 without a
+// decrement, so its occupancy stays one high. A reclaim walk of partition 7
+// then recounts it, and a full flush recounts every partition to zero.
+
+task automatic top_r12_tag_ue_occupancy();
+  logic [31:0] occupancy;
+  logic [63:0] value;
+  logic poison;
+  nb_addr_t lines[$];
+
+  wait_init();
+  if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
+  u_l2.l2_set_poison_allowed(1'b1);
+  scoreboard_allow_poison(1'b1);
+  u_l2.l2_set_partition(2, 4'd7);
+  for (int i = 0; i < 8; i++) begin
+    lines.push_back(llc_line(180 + i, 1, 26));
+    load_expect(2, lines[i], memory_word(lines[i]), "partition 7 line");
+    evict_wait(2, lines[i]);
+  end
+  wait_quiet();
+  reg_read(part_occupancy_reg(7), occupancy);
+  tb_check(occupancy == 8, $sformatf("occupancy %0d after eight allocations", occupancy));
+
+  // The damaged way is found by a read in its set and dropped uncounted
+  inject_llc_tag_ue(lines[3]);
+  l2_load(4, llc_line(183, 2, 26), value, poison);
+  wait_quiet();
+  tb_check(llc_way_of(lines[3]) < 0, "the damaged way is still valid");
+  reg_read(part_occupancy_reg(7), occupancy);
+  tb_check(occupancy == 8, $sformatf(
+           "occupancy %0d after a tag double-bit error, expected 8 (no decrement)", occupancy));
+
+  // A limit drop to 7 starts a walk that recounts: seven lines, no reclaim
+  set_partition(7, 16'hFFFF, 16'd7);
+  wait_reclaim();
+  wait_quiet();
+  reg_read(part_occupancy_reg(7), occupancy);
+  tb_check(occupancy == 7, $sformatf("occupancy %0d after the reclaim walk, expected 7", occupancy));
+  for (int i = 0; i < 8; i++)
+    if (i != 3) tb_check(llc_way_of(lines[i]) >= 0, $sformatf(
+                         "line %0d was reclaimed although the recount is within the limit", i));
+
+  // A second error, then a full flush recounts to zero
+  inject_llc_tag_ue(lines[5]);
+  l2_load(4, llc_line(185, 2, 26), value, poison);
+  wait_quiet();
+  full_flush();
+  for (int p = 0; p < NB_PARTS; p++) begin
+    reg_read(part_occupancy_reg(p), occupancy);
+    tb_check(occupancy == 0, $sformatf("partition %0d occupancy %0d after a full flush", p,
+                                       occupancy));
+  end
+endtask
+
+`NB_TOP_TEST(top_r12_tag_ue_occupancy)
