@@ -1,11 +1,12 @@
 // Partial stashes, each merged with the line's newest data from a different
 // place: an L2 that holds the line in M, a dirty LLC copy, and memory. Each
-// lands as a dirty C4 line at RRPV 0 with no SF entry, and the next read
-// hits with M granted.
+// lands as a dirty C4 line at RRPV 0 with no SF entry, in the stash's
+// partition unless it updated an LLC copy in place, and the next read hits
+// with M granted.
 
 task automatic stash_partial_check(input nb_addr_t address, input int reader,
                                    input logic [63:0] word0, input logic [7:0] payload[$],
-                                   input string what);
+                                   input nb_part_t part, input string what);
   nb_llc_entry_t entry;
   nb_sf_entry_t sf_entry;
   int way;
@@ -15,7 +16,7 @@ task automatic stash_partial_check(input nb_addr_t address, input int reader,
   longint start;
 
   tb_check(llc_entry_of(address, entry, way), {what, ": stashed line not in the LLC"});
-  tb_check(entry.dirty && entry.cls == NB_CLASS_C4 && entry.rrpv == 2'd0 && entry.part == 4'd6,
+  tb_check(entry.dirty && entry.cls == NB_CLASS_C4 && entry.rrpv == 2'd0 && entry.part == part,
            $sformatf("%s: entry dirty %0d class %0d RRPV %0d partition %0d", what, entry.dirty,
                      entry.cls, entry.rrpv, entry.part));
   tb_check(!sf_entry_of(address, sf_entry), {what, ": SF entry left after the stash"});
@@ -60,7 +61,7 @@ task automatic top_io_stash_modified();
   tb_check(snoop_targets(line_of(line_m), start, cycle + 1) == 16'h0040,
            "the stash snooped cores other than the owner");
   l2_set_snoop_delay(6, 0, 0);
-  stash_partial_check(line_m, 7, owner_word, payload, "stash into an M line");
+  stash_partial_check(line_m, 7, owner_word, payload, 4'd6, "stash into an M line");
 
   // Dirty LLC copy, no L2 holder
   line_llc = llc_line(121, 1, 15);
@@ -69,13 +70,14 @@ task automatic top_io_stash_modified();
   evict_wait(6, line_llc);
   wait_quiet();
   io_write_checked(line_llc + 8, payload, 1'b1, 4'd6, 8'd2, "stash into a dirty LLC line");
-  stash_partial_check(line_llc, 8, owner_word, payload, "stash into a dirty LLC line");
+  // An update in place keeps the line's partition
+  stash_partial_check(line_llc, 8, owner_word, payload, 4'd0, "stash into a dirty LLC line");
 
   // Nowhere but memory
   line_memory = llc_line(122, 1, 15);
   owner_word = memory_word(line_memory);
   io_write_checked(line_memory + 8, payload, 1'b1, 4'd6, 8'd3, "stash into a line in memory");
-  stash_partial_check(line_memory, 9, owner_word, payload, "stash into a line in memory");
+  stash_partial_check(line_memory, 9, owner_word, payload, 4'd6, "stash into a line in memory");
   wait_quiet();
 endtask
 
