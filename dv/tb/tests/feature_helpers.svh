@@ -175,7 +175,7 @@ function automatic logic [NB_APB_ADDR_W-1:0] part_occupancy_reg(input int part);
 endfunction
 
 // A range command over [first, last] line addresses, waited for
-task automatic maint_range(input logic [2:0] op, input nb_addr_t first, input nb_addr_t last,
+task automatic maint_range_wait(input logic [2:0] op, input nb_addr_t first, input nb_addr_t last,
                            input int limit, input string what);
   logic [31:0] status;
   reg_write(NB_MAINT_START_LO_REG, {first[31:6], 6'd0});

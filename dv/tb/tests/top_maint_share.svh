@@ -72,7 +72,7 @@ task automatic top_maint_share();
 
   first = dat_log.size();
   start = cycle;
-  maint_range(MAINT_RANGE_CLEAN_INVALIDATE, llc_line(0, 2, 23), llc_line(maint_lines - 1, 2, 23),
+  maint_range_wait(MAINT_RANGE_CLEAN_INVALIDATE, llc_line(0, 2, 23), llc_line(maint_lines - 1, 2, 23),
               4000, "range clean-invalidate under hit traffic");
   finish = cycle;
   hit_flits = 0;
