@@ -10,6 +10,7 @@
 module nb_decide
   import nb_pkg::*;
   import nb_tag_pkg::*;
+  import nb_maint_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -52,7 +53,14 @@ module nb_decide
   output logic                  llc_mark_next,
   output logic                  sf_mark_next,
   output logic                  pointer_move,
-  output nb_sf_way_t            pointer_next
+  output nb_sf_way_t            pointer_next,
+  // Maintenance, scrub and flush
+  input  logic                  flush_active,
+  input  nb_llc_ways_t          llc_busy,
+  input  nb_sf_ways_t           sf_busy,
+  input  logic                  reclaim_evict,
+  output logic                  maint_valid,
+  output nb_maint_p4_t          maint_result
 );
 
   localparam logic [NB_RRPV_W-1:0] RrpvLive = 2'd2;
@@ -116,6 +124,10 @@ module nb_decide
   assign is_cleanup  = (op.op == NB_OP_CLEANUP);
   assign has_tracker = (op.op != NB_OP_SCRUB) && (op.op != NB_OP_MAINT_SETWAY);
 
+  // Flush rule, assigned with the maintenance rows below
+  logic flush_wb;
+  logic maint_like;
+
   nb_llc_entry_t hit_entry;
   nb_llc_entry_t vic_entry;
   nb_sf_entry_t  sf_vic_entry;
@@ -176,11 +188,12 @@ module nb_decide
   assign dead = rec.dead && !look.sample;
   assign ev_stale = !(look.sf_hit && look.in_presence);
   assign ev_apply = is_evict && !ev_stale && (rec.cls <= NB_CLASS_C4);
-  assign wb_hit = is_wb && ev_apply && look.llc_hit;
+  assign wb_hit = is_wb && ev_apply && look.llc_hit && !flush_wb;
   assign wb_miss = is_wb && ev_apply && !look.llc_hit;
-  assign wb_alloc = wb_miss && look.llc_vic_found && (!dead || (rec.dirty && look.llc_vic_invalid));
-  assign wb_wait = wb_miss && !dead && !look.llc_vic_found && look.llc_vic_wait;
-  assign wb_to_mem = wb_miss && !wb_alloc && !wb_wait && rec.dirty;
+  assign wb_alloc = wb_miss && look.llc_vic_found && (!dead || (rec.dirty && look.llc_vic_invalid)) &&
+                    !flush_wb;
+  assign wb_wait = wb_miss && !dead && !look.llc_vic_found && look.llc_vic_wait && !flush_wb;
+  assign wb_to_mem = (wb_miss && !wb_alloc && !wb_wait && rec.dirty) || flush_wb;
   assign victim_out = wb_alloc && !look.llc_vic_invalid && vic_entry.dirty;
   assign victim_wait = victim_out && !op.spare_valid;
 
@@ -191,16 +204,102 @@ module nb_decide
   logic data_alloc;
   logic data_to_mem;
 
-  assign data_in_place = is_data && look.llc_hit && !rec.maint;
-  assign data_drop_copy = is_data && look.llc_hit && rec.maint;
-  assign data_alloc     = is_data && !look.llc_hit && !rec.maint && look.llc_vic_found &&
+  assign data_in_place = is_data && look.llc_hit && !maint_like;
+  assign data_drop_copy = is_data && look.llc_hit && maint_like;
+  assign data_alloc     = is_data && !look.llc_hit && !maint_like && look.llc_vic_found &&
                           look.llc_vic_invalid;
   assign data_to_mem = is_data && !data_in_place && !data_alloc;
+
+  // ---------------------------------------------------------------------------
+  // Maintenance, scrub and flush rows
+  // ---------------------------------------------------------------------------
+
+  // Set/way passes act on one way of the LLC row and own no tracker. A dirty
+  // line leaves through the spare WBB exactly like a dirty victim.
+  logic          is_setway;
+  logic          is_scrub;
+  nb_llc_way_t   sw_way;
+  nb_llc_entry_t sw_entry;
+  logic          sw_busy;
+  logic          sw_take;
+  logic          sw_inval;
+  logic          sw_victim;
+  logic          sw_wait;
+  logic          sw_clear_marks;
+
+  assign is_setway = (op.op == NB_OP_MAINT_SETWAY);
+  assign is_scrub  = (op.op == NB_OP_SCRUB);
+  assign sw_way    = op.setway_way;
+  assign sw_entry  = llc_row[sw_way];
+  assign sw_busy   = llc_busy[sw_way];
+
+  always_comb begin
+    sw_take  = 1'b0;
+    sw_inval = 1'b0;
+    unique case (op.maint_kind)
+      NB_MAINT_CLEAN: sw_take = is_setway && sw_entry.valid;
+      NB_MAINT_CLEAN_INVAL, NB_MAINT_FLUSH_LLC: begin
+        sw_take  = is_setway && sw_entry.valid;
+        sw_inval = 1'b1;
+      end
+      NB_MAINT_RECLAIM: begin
+        sw_take  = is_setway && reclaim_evict;
+        sw_inval = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign sw_victim = sw_take && !sw_busy && sw_entry.dirty;
+  assign sw_wait   = sw_victim && !op.spare_valid;
+  assign sw_clear_marks = is_setway && ((op.maint_kind == NB_MAINT_FLUSH_LLC) ||
+                                        (op.maint_kind == NB_MAINT_SF_PROBE) ||
+                                        (op.maint_kind == NB_MAINT_DAMAGE_CLEAR));
+
+  // Line passes are coherent. The record's core is not a holder, so the whole
+  // presence vector is snooped.
+  logic          is_ml;
+  logic          is_ml_data;
+  logic          ml_inval;
+  logic          ml_owner;
+  logic          ml_llc_dirty;
+  nb_core_mask_t ml_holders;
+
+  assign is_ml        = (op.op == NB_OP_MAINT_LINE);
+  assign is_ml_data   = (op.op == NB_OP_DATA_WRITE) && (rec.op == NB_OP_MAINT_LINE);
+  assign ml_inval     = rec.maint_inval;
+  assign ml_holders   = look.sf_hit ? sf_row[look.sf_way].presence : '0;
+  assign ml_owner     = look.sf_hit && sf_row[look.sf_way].excl;
+  assign ml_llc_dirty = is_ml && look.llc_hit && hit_entry.dirty && !ml_owner;
+
+  // Scrub of a valid way that no operation owns
+  logic scrub_go;
+
+  assign scrub_go = is_scrub && sw_entry.valid && !sw_busy;
+
+  // While a flush runs a dirty WriteBack goes to memory and takes the LLC
+  // copy with it
+  assign flush_wb   = flush_active && is_wb && ev_apply && rec.dirty;
+  assign maint_like = rec.maint || flush_active;
+
+  // Feedback to the engine
+  always_comb begin
+    maint_result      = '0;
+    maint_result.kind = op.maint_kind;
+    maint_result.busy = (sw_take && sw_busy) || sw_wait;
+    for (int way = 0; way < NB_SF_WAYS; way++) begin
+      maint_result.sf_valid[way] = sf_row[way].valid;
+      maint_result.sf_busy[way]  = sf_busy[way];
+      maint_result.sf_line[way]  = {sf_row[way].tag, op.line[NB_SF_TAG_LSB-1:0]};
+    end
+  end
+
+  assign maint_valid = valid && is_setway;
 
   logic repass;
   logic act;
 
-  assign repass = read_wait || wb_wait || victim_wait;
+  assign repass = read_wait || wb_wait || victim_wait || sw_wait;
   assign act    = valid && !repass;
 
   // ---------------------------------------------------------------------------
@@ -265,6 +364,18 @@ module nb_decide
         end
         llc_next[look.llc_vic_way] = new_line;
       end
+
+      // Maintenance rows
+      if (sw_take && !sw_busy) begin
+        if (sw_inval) llc_next[sw_way] = '0;
+        else llc_next[sw_way].dirty = 1'b0;
+      end
+      if (look.llc_hit && (flush_wb || is_ml_data || (is_ml && ml_inval))) begin
+        llc_next[look.llc_way] = '0;
+      end
+      if (ml_llc_dirty && !ml_inval) begin
+        llc_next[look.llc_way].dirty = 1'b0;
+      end
     end
   end
 
@@ -314,11 +425,26 @@ module nb_decide
       end else if ((ev_apply || is_cleanup) && look.sf_hit) begin
         sf_next[look.sf_way] = sf_entry;
       end
+
+      // A clean leaves the holders and drops exclusivity, a clean-invalidate
+      // frees the entry while its snoops are still out
+      if (is_ml && look.sf_hit) begin
+        if (ml_inval) sf_next[look.sf_way] = '0;
+        else sf_next[look.sf_way].excl = 1'b0;
+      end
     end
   end
 
-  assign llc_mark_next = llc_damaged;
-  assign sf_mark_next = sf_damaged;
+  // Flush walks and the damaged-mark clear rewrite the marks of the rows they
+  // visit, keeping only damage found by the visit itself
+  always_comb begin
+    llc_mark_next = llc_damaged;
+    sf_mark_next  = sf_damaged;
+    if (act && sw_clear_marks) begin
+      if (op.maint_kind != NB_MAINT_SF_PROBE) llc_mark_next = (llc_ue != '0);
+      if (op.maint_kind != NB_MAINT_FLUSH_LLC) sf_mark_next = (sf_ue != '0);
+    end
+  end
   assign pointer_move = act && back_inval;
   assign pointer_next  = (look.sf_vic_way == nb_sf_way_t'(NB_SF_WAYS - 1)) ? '0 :
                          look.sf_vic_way + 1'b1;
@@ -396,6 +522,16 @@ module nb_decide
     end else if (is_data) begin
       upd_plan.bank_write = data_in_place || data_alloc;
       upd_plan.mem_write  = data_to_mem;
+    end else if (is_ml) begin
+      upd_plan.snoop_targets      = (ml_inval || ml_owner) ? ml_holders : '0;
+      upd_plan.snoop_op           = ml_inval ? NB_SNP_INVALIDATE : NB_SNP_SHARED;
+      upd_plan.snoop_owner        = ml_owner;
+      upd_plan.bank_read          = ml_llc_dirty;
+      upd_plan.mem_write          = ml_llc_dirty;
+      upd_plan.mem_write_if_dirty = ml_owner && ml_inval;
+      upd_plan.data_pass_if_dirty = ml_owner && !ml_inval;
+    end else if (is_ml_data) begin
+      upd_plan.mem_write = 1'b1;
     end
     upd_plan.own_llc = own_llc;
     upd_plan.llc_set = own_llc ? llc_set : '0;
@@ -408,7 +544,7 @@ module nb_decide
   assign upd_valid   = valid && has_tracker;
 
   // The spare WBB becomes the dirty victim's tracker or the back-invalidation
-  assign alloc_valid = act && (victim_out || back_inval);
+  assign alloc_valid = act && (victim_out || back_inval || sw_victim);
   assign spare_free  = valid && op.spare_valid && !alloc_valid;
 
   always_comb begin
@@ -428,6 +564,15 @@ module nb_decide
       alloc_plan.own_llc            = look.sf_vic_llc_hit;
       alloc_plan.llc_set            = look.sf_vic_llc_hit ? llc_set : '0;
       alloc_plan.llc_way            = look.sf_vic_llc_hit ? look.sf_vic_llc_way : '0;
+    end else if (sw_victim) begin
+      alloc_rec.op         = NB_OP_WRITE_BACK;
+      alloc_rec.line       = {sw_entry.tag, op.line[NB_LLC_TAG_LSB-1:0]};
+      alloc_rec.part       = sw_entry.part;
+      alloc_rec.cls        = sw_entry.cls;
+      alloc_rec.dirty      = 1'b1;
+      alloc_rec.maint      = 1'b1;
+      alloc_plan.bank_read = 1'b1;
+      alloc_plan.mem_write = 1'b1;
     end else begin
       alloc_rec.op    = NB_OP_WRITE_BACK;
       alloc_rec.line  = {vic_entry.tag, op.line[NB_LLC_TAG_LSB-1:0]};
@@ -494,6 +639,19 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_WRITE_BUF;
       bank_req[0].way = look.llc_vic_way;
+    end else if (act && sw_victim) begin
+      bank_valid[0]   = 1'b1;
+      bank_req[0].op  = NB_BANK_READ_BUF;
+      bank_req[0].way = sw_way;
+      bank_req[0].trk = op.spare_wbb;
+    end else if (act && ml_llc_dirty) begin
+      bank_valid[0]   = 1'b1;
+      bank_req[0].op  = NB_BANK_READ_BUF;
+      bank_req[0].way = look.llc_way;
+    end else if (act && scrub_go) begin
+      bank_valid[0]   = 1'b1;
+      bank_req[0].op  = NB_BANK_SCRUB;
+      bank_req[0].way = sw_way;
     end
   end
 

@@ -10,6 +10,7 @@
 
 module nb_issue_arb
   import nb_pkg::*;
+  import nb_maint_pkg::*;
 #(
   parameter int unsigned EGR_LINES = 4,
   parameter int unsigned BQ_DEPTH  = 8
@@ -54,7 +55,15 @@ module nb_issue_arb
   input  logic       pipe_arb_credit_egress_p4,
   input  logic [1:0] pipe_arb_credit_bankq_p4,
   input  logic       egr_arb_hit_credit_ret[NB_BANKS],
-  input  logic       dat_arb_credit_ret    [NB_BANKS]
+  input  logic       dat_arb_credit_ret    [NB_BANKS],
+
+  // Maintenance engine and scrubber
+  input  logic           maint_arb_valid,
+  input  nb_maint_pass_t maint_arb_pass,
+  output logic           arb_maint_issue_p0,
+  input  logic           scrub_arb_valid,
+  input  nb_maint_pass_t scrub_arb_pass,
+  output logic           arb_scrub_issue_p0
 );
 
   localparam int unsigned EgrW = $clog2(EGR_LINES + 1);
@@ -197,28 +206,64 @@ module nb_issue_arb
   end
 
   // ---------------------------------------------------------------------------
+  // Maintenance and scrub candidates
+  // ---------------------------------------------------------------------------
+
+  // They take slots nobody else wants, and every sixteenth slot they win
+  // over everything, so a flush finishes under full traffic
+  localparam int unsigned ShareW = 4;
+
+  logic              maint_ready;
+  logic              scrub_ready;
+  logic              ms_any;
+  logic              ms_pick_scrub;
+  logic              ms_favored;
+  logic              ms_take;
+  logic              ms_turn_q;
+  logic [ShareW-1:0] share_q;
+  nb_maint_pass_t    ms_pass;
+
+  assign maint_ready = maint_arb_valid && bank_open[nb_bank_of(maint_arb_pass.line)] &&
+                       (!maint_arb_pass.spare || trk_arb_spare_avail) &&
+                       ((maint_arb_pass.op != NB_OP_MAINT_LINE) ||
+                        ((trk_arb_mshr_free_cnt != '0) && mshr_shared_free));
+  assign scrub_ready = scrub_arb_valid && bank_open[nb_bank_of(scrub_arb_pass.line)];
+
+  assign ms_any        = maint_ready || scrub_ready;
+  assign ms_pick_scrub = scrub_ready && (!maint_ready || ms_turn_q);
+  assign ms_pass       = ms_pick_scrub ? scrub_arb_pass : maint_arb_pass;
+  assign ms_favored    = (share_q == '1);
+  assign ms_take       = ms_any && ms_favored;
+
+  // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
 
   logic            issue_trk;
   logic            issue_core;
+  logic            issue_ms;
+  logic            issue_ms_line;
   nb_req_msg_t     core_msg;
   nb_pipe_opcode_e issue_op;
   nb_line_addr_t   issue_line;
   nb_bank_t        issue_bank;
   logic            issue_spare;
 
-  assign issue_trk  = pipe_all_init_done && trk_any;
-  assign issue_core = pipe_all_init_done && !trk_any && core_any;
+  assign issue_trk  = pipe_all_init_done && trk_any && !ms_take;
+  assign issue_core = pipe_all_init_done && !trk_any && core_any && !ms_take;
+  assign issue_ms   = pipe_all_init_done && ms_any && (ms_take || (!trk_any && !core_any));
+  assign issue_ms_line = issue_ms && (ms_pass.op == NB_OP_MAINT_LINE);
   assign core_msg   = ing_arb_req_msg[core_pick];
 
-  assign issue_op    = issue_trk ? trk_arb_pass[trk_pick].op : req_to_pipe_op(core_msg.op);
-  assign issue_line  = issue_trk ? trk_arb_pass[trk_pick].line :
-                                   core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+  assign issue_op    = issue_ms ? ms_pass.op : issue_trk ? trk_arb_pass[trk_pick].op :
+                                                           req_to_pipe_op(core_msg.op);
+  assign issue_line  = issue_ms ? ms_pass.line : issue_trk ? trk_arb_pass[trk_pick].line :
+                       core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
   assign issue_bank  = nb_bank_of(issue_line);
-  assign issue_spare = (issue_trk || issue_core) && op_needs_spare(issue_op);
+  assign issue_spare = issue_ms ? ms_pass.spare :
+                       (issue_trk || issue_core) && op_needs_spare(issue_op);
 
-  assign arb_pipe_valid_p0 = issue_trk || issue_core;
+  assign arb_pipe_valid_p0 = issue_trk || issue_core || issue_ms;
 
   always_comb begin
     arb_pipe_op_p0             = '0;
@@ -230,7 +275,17 @@ module nb_issue_arb
     arb_pipe_op_p0.line        = issue_line;
     arb_pipe_op_p0.spare_valid = issue_spare;
     arb_pipe_op_p0.spare_wbb   = trk_arb_spare_id;
+    if (issue_ms) begin
+      arb_pipe_op_p0.src        = ms_pick_scrub ? NB_SRC_SCRUB : NB_SRC_MAINT;
+      arb_pipe_op_p0.trk        = nb_trk_t'(mshr_pick);
+      arb_pipe_op_p0.setway     = !issue_ms_line;
+      arb_pipe_op_p0.setway_way = ms_pass.way;
+      arb_pipe_op_p0.maint_kind = ms_pass.kind;
+    end
   end
+
+  assign arb_maint_issue_p0 = issue_ms && !ms_pick_scrub;
+  assign arb_scrub_issue_p0 = issue_ms && ms_pick_scrub;
 
   assign arb_trk_pass_grant_p0 = issue_trk;
   assign arb_trk_pass_id_p0    = trk_pick;
@@ -238,7 +293,7 @@ module nb_issue_arb
   assign arb_ing_issue_p0      = issue_core;
   assign arb_ing_issue_core_p0 = core_pick;
 
-  assign arb_trk_alloc_p0    = issue_core;
+  assign arb_trk_alloc_p0    = issue_core || issue_ms_line;
   assign arb_trk_alloc_id_p0 = nb_trk_t'(mshr_pick);
   always_comb begin
     arb_trk_alloc_rec_p0             = '0;
@@ -253,17 +308,33 @@ module nb_issue_arb
     arb_trk_alloc_rec_p0.amo_dword   = core_msg.amo_dword;
     arb_trk_alloc_rec_p0.amo_operand = core_msg.amo_operand;
     arb_trk_alloc_rec_p0.amo_compare = core_msg.amo_compare;
+    if (issue_ms_line) begin
+      arb_trk_alloc_rec_p0             = '0;
+      arb_trk_alloc_rec_p0.op          = NB_OP_MAINT_LINE;
+      arb_trk_alloc_rec_p0.src         = NB_SRC_MAINT;
+      arb_trk_alloc_rec_p0.line        = ms_pass.line;
+      arb_trk_alloc_rec_p0.maint       = 1'b1;
+      arb_trk_alloc_rec_p0.maint_inval = ms_pass.inval;
+    end
   end
 
   assign arb_trk_spare_take_p0 = issue_spare;
   assign arb_trk_spare_id_p0   = trk_arb_spare_id;
 
-  // Round-robin pointers
+  // Round-robin pointers and the maintenance share
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_ptr_q  <= nb_trk_t'(NB_TRACKERS - 1);
       core_ptr_q <= nb_core_t'(NB_CORES - 1);
+      share_q    <= '0;
+      ms_turn_q  <= 1'b0;
     end else begin
+      if (issue_ms) begin
+        share_q   <= '0;
+        ms_turn_q <= !ms_pick_scrub;
+      end else if (arb_pipe_valid_p0 && !ms_favored) begin
+        share_q <= share_q + 1'b1;
+      end
       if (issue_trk) begin
         trk_ptr_q <= trk_pick;
       end

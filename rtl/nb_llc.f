@@ -19,10 +19,12 @@ rtl/nb_lb_fill_fifo.sv
 rtl/nb_lb_copy.sv
 rtl/nb_line_buf.sv
 rtl/nb_tag_pkg.sv
+rtl/nb_maint_pkg.sv
 rtl/nb_entry_ecc.sv
 rtl/nb_srrip.sv
 rtl/nb_sf_victim.sv
 rtl/nb_tag_lookup.sv
+rtl/nb_part.sv
 rtl/nb_decide.sv
 rtl/nb_tag_pipe.sv
 rtl/nb_trk_pkg.sv
@@ -46,4 +48,6 @@ rtl/nb_egress.sv
 rtl/nb_ingress.sv
 rtl/nb_issue_arb.sv
 rtl/nb_regs.sv
+rtl/nb_maint.sv
+rtl/nb_scrub.sv
 rtl/nb_llc_slice.sv

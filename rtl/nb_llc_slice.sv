@@ -4,6 +4,7 @@ module nb_llc_slice
   import nb_pkg::*;
   import nb_ecc_pkg::*;
   import nb_tag_pkg::*;
+  import nb_maint_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -294,6 +295,38 @@ module nb_llc_slice
   logic [5:0]  reg_mem_rd_cap;
   logic [5:0]  reg_mem_wr_cap;
 
+  // Partitions, maintenance and scrubber
+  logic [5:0]     reg_io_mshr_cap;
+  logic [5:0]     reg_maint_mshr_cap;
+  nb_way_mask_t   reg_part_mask [NB_PARTS];
+  nb_part_count_t reg_part_limit[NB_PARTS];
+  nb_part_count_t part_reg_occ  [NB_PARTS];
+  logic           reg_maint_cmd_valid;
+  nb_maint_cmd_t  reg_maint_cmd;
+  logic           reg_maint_reclaim_valid;
+  nb_part_mask_t  reg_maint_reclaim_part;
+  logic           reg_maint_damage_clear;
+  logic           maint_reg_cmd_busy;
+  logic           maint_reg_flush_busy;
+  logic           maint_reg_reclaim_busy;
+  logic           maint_reg_damage_busy;
+  logic           maint_reg_cmd_done;
+  logic           maint_reg_flush_done;
+  logic           maint_reg_reclaim_done;
+  logic           maint_reg_damage_done;
+  logic           reg_scrub_enable;
+  logic [15:0]    reg_scrub_interval;
+  logic           maint_arb_valid;
+  nb_maint_pass_t maint_arb_pass;
+  logic           arb_maint_issue_p0;
+  logic           scrub_arb_valid;
+  nb_maint_pass_t scrub_arb_pass;
+  logic           arb_scrub_issue_p0;
+  logic           pipe_maint_valid_p5;
+  nb_maint_p4_t   pipe_maint_p5;
+  logic           maint_pipe_flush_active;
+  nb_part_mask_t  maint_pipe_reclaim_part;
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -391,7 +424,13 @@ module nb_llc_slice
     .pipe_arb_credit_egress_p4(pipe_arb_credit_egress_p4),
     .pipe_arb_credit_bankq_p4 (pipe_arb_credit_bankq_p4),
     .egr_arb_hit_credit_ret   (egr_arb_hit_credit_ret),
-    .dat_arb_credit_ret       (dat_arb_credit_ret)
+    .dat_arb_credit_ret       (dat_arb_credit_ret),
+    .maint_arb_valid          (maint_arb_valid),
+    .maint_arb_pass           (maint_arb_pass),
+    .arb_maint_issue_p0       (arb_maint_issue_p0),
+    .scrub_arb_valid          (scrub_arb_valid),
+    .scrub_arb_pass           (scrub_arb_pass),
+    .arb_scrub_issue_p0       (arb_scrub_issue_p0)
   );
 
   // ---------------------------------------------------------------------------
@@ -428,7 +467,90 @@ module nb_llc_slice
     .ing_reg_err_valid    (ing_reg_err_valid),
     .ing_reg_err          (ing_reg_err),
     .reg_mem_rd_cap       (reg_mem_rd_cap),
-    .reg_mem_wr_cap       (reg_mem_wr_cap)
+    .reg_mem_wr_cap       (reg_mem_wr_cap),
+    .reg_io_mshr_cap        (reg_io_mshr_cap),
+    .reg_maint_mshr_cap     (reg_maint_mshr_cap),
+    .reg_part_mask          (reg_part_mask),
+    .reg_part_limit         (reg_part_limit),
+    .part_reg_occ           (part_reg_occ),
+    .reg_maint_cmd_valid    (reg_maint_cmd_valid),
+    .reg_maint_cmd          (reg_maint_cmd),
+    .reg_maint_reclaim_valid(reg_maint_reclaim_valid),
+    .reg_maint_reclaim_part (reg_maint_reclaim_part),
+    .reg_maint_damage_clear (reg_maint_damage_clear),
+    .maint_reg_cmd_busy     (maint_reg_cmd_busy),
+    .maint_reg_flush_busy   (maint_reg_flush_busy),
+    .maint_reg_reclaim_busy (maint_reg_reclaim_busy),
+    .maint_reg_damage_busy  (maint_reg_damage_busy),
+    .maint_reg_cmd_done     (maint_reg_cmd_done),
+    .maint_reg_flush_done   (maint_reg_flush_done),
+    .maint_reg_reclaim_done (maint_reg_reclaim_done),
+    .maint_reg_damage_done  (maint_reg_damage_done),
+    .reg_scrub_enable       (reg_scrub_enable),
+    .reg_scrub_interval     (reg_scrub_interval)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Maintenance engine and scrubber
+  // ---------------------------------------------------------------------------
+
+  nb_maint #(
+    .LLC_SETS(LLC_SETS)
+  ) u_maint (
+    .clk                    (clk),
+    .rst_n                  (rst_sync_n),
+    .pipe_all_init_done     (pipe_all_init_done),
+    .reg_maint_cmd_valid    (reg_maint_cmd_valid),
+    .reg_maint_cmd          (reg_maint_cmd),
+    .reg_maint_reclaim_valid(reg_maint_reclaim_valid),
+    .reg_maint_reclaim_part (reg_maint_reclaim_part),
+    .reg_maint_damage_clear (reg_maint_damage_clear),
+    .reg_maint_mshr_cap     (reg_maint_mshr_cap),
+    .maint_reg_cmd_busy     (maint_reg_cmd_busy),
+    .maint_reg_flush_busy   (maint_reg_flush_busy),
+    .maint_reg_reclaim_busy (maint_reg_reclaim_busy),
+    .maint_reg_damage_busy  (maint_reg_damage_busy),
+    .maint_reg_cmd_done     (maint_reg_cmd_done),
+    .maint_reg_flush_done   (maint_reg_flush_done),
+    .maint_reg_reclaim_done (maint_reg_reclaim_done),
+    .maint_reg_damage_done  (maint_reg_damage_done),
+    .maint_arb_valid        (maint_arb_valid),
+    .maint_arb_pass         (maint_arb_pass),
+    .arb_maint_issue_p0     (arb_maint_issue_p0),
+    .arb_trk_alloc_id_p0    (arb_trk_alloc_id_p0),
+    .pipe_all_p1_valid      (pipe_all_p1_valid),
+    .pipe_all_p1_result     (pipe_all_p1_result),
+    .pipe_maint_valid_p5    (pipe_maint_valid_p5),
+    .pipe_maint_p5          (pipe_maint_p5),
+    .maint_pipe_flush_active(maint_pipe_flush_active),
+    .maint_pipe_reclaim_part(maint_pipe_reclaim_part),
+    .trk_arb_mshr_free      (trk_arb_mshr_free),
+    .pipe_trk_alloc_valid_p4(pipe_trk_alloc_valid_p4),
+    .pipe_trk_alloc_id_p4   (pipe_trk_alloc_id_p4),
+    .pipe_trk_alloc_rec_p4  (pipe_trk_alloc_rec_p4),
+    .mem_trk_wr_done_valid  (mem_trk_wr_done_valid),
+    .mem_trk_wr_done_id     (mem_trk_wr_done_id),
+    .slice_mem_awvalid      (slice_mem_awvalid),
+    .mem_slice_awready      (mem_slice_awready),
+    .slice_mem_awid         (slice_mem_awid),
+    .mem_slice_bvalid       (mem_slice_bvalid),
+    .slice_mem_bready       (slice_mem_bready),
+    .mem_slice_bid          (mem_slice_bid)
+  );
+
+  nb_scrub #(
+    .LLC_SETS(LLC_SETS)
+  ) u_scrub (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .pipe_all_init_done(pipe_all_init_done),
+    .reg_scrub_enable  (reg_scrub_enable),
+    .reg_scrub_interval(reg_scrub_interval),
+    .scrub_arb_valid   (scrub_arb_valid),
+    .scrub_arb_pass    (scrub_arb_pass),
+    .arb_scrub_issue_p0(arb_scrub_issue_p0),
+    .pipe_all_p1_valid (pipe_all_p1_valid),
+    .pipe_all_p1_result(pipe_all_p1_result)
   );
 
 
@@ -475,7 +597,14 @@ module nb_llc_slice
     .pipe_reg_err_p4          (pipe_reg_err_p4),
     .pipe_reg_err_cnt_p4      (pipe_reg_err_cnt_p4),
     .pipe_lrn_evt_valid_p5    (pipe_lrn_evt_valid_p5),
-    .pipe_lrn_evt_p5          (pipe_lrn_evt_p5)
+    .pipe_lrn_evt_p5          (pipe_lrn_evt_p5),
+    .reg_pipe_part_mask       (reg_part_mask),
+    .reg_pipe_part_limit      (reg_part_limit),
+    .pipe_reg_part_occ        (part_reg_occ),
+    .maint_pipe_flush_active  (maint_pipe_flush_active),
+    .maint_pipe_reclaim_part  (maint_pipe_reclaim_part),
+    .pipe_maint_valid_p5      (pipe_maint_valid_p5),
+    .pipe_maint_p5            (pipe_maint_p5)
   );
 
   // ---------------------------------------------------------------------------

@@ -248,6 +248,18 @@ package nb_pkg;
     NB_OP_SCRUB        = 4'd12
   } nb_pipe_opcode_e;
 
+  // Maintenance and scrub passes. A line pass carries its kind in the
+  // tracker record, a set/way pass in the operation itself.
+  typedef enum logic [2:0] {
+    NB_MAINT_NONE         = 3'd0,
+    NB_MAINT_CLEAN        = 3'd1,
+    NB_MAINT_CLEAN_INVAL  = 3'd2,
+    NB_MAINT_FLUSH_LLC    = 3'd3,
+    NB_MAINT_RECLAIM      = 3'd4,
+    NB_MAINT_SF_PROBE     = 3'd5,
+    NB_MAINT_DAMAGE_CLEAR = 3'd6
+  } nb_maint_kind_e;
+
   typedef enum logic [2:0] {
     NB_SRC_TRACKER = 3'd0,
     NB_SRC_CORE    = 3'd1,
@@ -269,6 +281,7 @@ package nb_pkg;
     nb_trk_t         spare_wbb;
     logic            setway;
     nb_llc_way_t     setway_way;
+    nb_maint_kind_e  maint_kind;
   } nb_pipe_op_t;
 
   typedef enum logic [1:0] {
@@ -296,6 +309,7 @@ package nb_pkg;
     logic [63:0]     amo_compare;
     logic            stash;
     logic            maint;
+    logic            maint_inval;
     nb_core_t        cleanup_core;
   } nb_trk_rec_t;
 

@@ -1,14 +1,17 @@
-// APB register block: identification, status, interrupts, error log, caps
+// APB register block: identification, status, interrupts, error log, caps,
+// maintenance commands and partitions
 //
 // Every access completes in its first access phase. Error events from the
 // units are counted per kind, the first one since the last clear is kept with
-// its location, and each kind raises its interrupt status bit. Registers of
-// features that have no hardware behind them yet read as their reset value.
+// its location, and each kind raises its interrupt status bit. Maintenance
+// commands are checked here and handed to the engine, which reports busy and
+// done back into NB_STATUS.
 
 module nb_regs
   import nb_pkg::*;
   import nb_ecc_pkg::*;
   import nb_tag_pkg::*;
+  import nb_maint_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -48,7 +51,31 @@ module nb_regs
 
   // Configuration
   output logic [5:0] reg_mem_rd_cap,
-  output logic [5:0] reg_mem_wr_cap
+  output logic [5:0] reg_mem_wr_cap,
+  output logic [5:0] reg_io_mshr_cap,
+  output logic [5:0] reg_maint_mshr_cap,
+
+  // Partitions
+  output nb_way_mask_t   reg_part_mask [NB_PARTS],
+  output nb_part_count_t reg_part_limit[NB_PARTS],
+  input  nb_part_count_t part_reg_occ  [NB_PARTS],
+
+  // Maintenance engine and scrubber
+  output logic          reg_maint_cmd_valid,
+  output nb_maint_cmd_t reg_maint_cmd,
+  output logic          reg_maint_reclaim_valid,
+  output nb_part_mask_t reg_maint_reclaim_part,
+  output logic          reg_maint_damage_clear,
+  input  logic          maint_reg_cmd_busy,
+  input  logic          maint_reg_flush_busy,
+  input  logic          maint_reg_reclaim_busy,
+  input  logic          maint_reg_damage_busy,
+  input  logic          maint_reg_cmd_done,
+  input  logic          maint_reg_flush_done,
+  input  logic          maint_reg_reclaim_done,
+  input  logic          maint_reg_damage_done,
+  output logic          reg_scrub_enable,
+  output logic [15:0]   reg_scrub_interval
 );
 
   // Register offsets
@@ -70,6 +97,7 @@ module nb_regs
   localparam logic [NB_APB_ADDR_W-1:0] AddrMshrCaps = 12'h304;
   localparam logic [NB_APB_ADDR_W-1:0] AddrScrubCtrl = 12'h308;
 
+  localparam logic [NB_APB_ADDR_W-1:0] AddrMaintCmd = 12'h400;
   localparam logic [NB_APB_ADDR_W-1:0] AddrMaintStartLo = 12'h404;
   localparam logic [NB_APB_ADDR_W-1:0] AddrMaintStartHi = 12'h408;
   localparam logic [NB_APB_ADDR_W-1:0] AddrMaintEndLo = 12'h40C;
@@ -83,6 +111,7 @@ module nb_regs
   localparam int unsigned Sources = NB_BANKS + 4;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCount = 12'h244;
+  localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCtrl = 12'h248;
 
   // ---------------------------------------------------------------------------
   // APB access
@@ -210,7 +239,8 @@ module nb_regs
       end else if (err_clear_counts) begin
         err_count_q[kind] <= '0;
       end else if (kind_hits[kind] != '0) begin
-        err_count_q[kind] <= err_count_q[kind] + 32'(kind_hits[kind]);
+        err_count_q[kind] <= (err_count_q[kind] > ~32'(kind_hits[kind])) ? '1 :
+                             err_count_q[kind] + 32'(kind_hits[kind]);
       end
     end
   end
@@ -229,8 +259,7 @@ module nb_regs
     end
   end
 
-  // Damaged-mark status. Clearing the marks needs a walk of every row that
-  // is not built, so NB_DAMAGE_CTRL has no effect yet.
+  // Damaged-mark status, zeroed when the engine's clear walk is done
   logic        llc_marked_q;
   logic        sf_marked_q;
   logic [15:0] llc_mark_count_q;
@@ -238,6 +267,11 @@ module nb_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      llc_marked_q     <= 1'b0;
+      sf_marked_q      <= 1'b0;
+      llc_mark_count_q <= '0;
+      sf_mark_count_q  <= '0;
+    end else if (maint_reg_damage_done) begin
       llc_marked_q     <= 1'b0;
       sf_marked_q      <= 1'b0;
       llc_mark_count_q <= '0;
@@ -264,6 +298,9 @@ module nb_regs
     irq_set[4]  = kind_hits[NB_ERR_AXI_WRITE] != '0;
     irq_set[5]  = kind_hits[NB_ERR_PROTOCOL] != '0;
     irq_set[6]  = kind_hits[NB_ERR_IO] != '0;
+    irq_set[8]  = maint_reg_cmd_done;
+    irq_set[9]  = maint_reg_flush_done;
+    irq_set[10] = maint_reg_reclaim_done;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -328,9 +365,11 @@ module nb_regs
     end
   end
 
-  // Partition masks and limits, and maintenance operands
-  logic [15:0] part_mask_q [NB_PARTS];
-  logic [15:0] part_limit_q[NB_PARTS];
+  // Partition masks and limits, and maintenance operands. A write that
+  // clears a mask bit or lowers a limit asks for a reclaim walk.
+  nb_way_mask_t   part_mask_q [NB_PARTS];
+  nb_part_count_t part_limit_q[NB_PARTS];
+  nb_part_mask_t  reclaim_ask;
   logic [31:0] maint_start_lo_q;
   logic [15:0] maint_start_hi_q;
   logic [31:0] maint_end_lo_q;
@@ -338,10 +377,20 @@ module nb_regs
   logic [31:0] maint_setway_q;
 
   for (genvar part = 0; part < NB_PARTS; part++) begin : g_part
-    logic mask_write;
-    logic limit_write;
+    logic           mask_write;
+    logic           limit_write;
+    nb_way_mask_t   mask_new;
+    nb_part_count_t limit_new;
     assign mask_write  = write_access && (addr == 12'h500 + 12'(16 * part));
     assign limit_write = write_access && (addr == 12'h504 + 12'(16 * part));
+    assign mask_new    = (part_mask_q[part] & ~byte_mask[15:0]) |
+                         (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+    assign limit_new   = (part_limit_q[part] & ~byte_mask[15:0]) |
+                         (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+    assign reclaim_ask[part] = (mask_write && ((part_mask_q[part] & ~mask_new) != '0)) ||
+                               (limit_write && (limit_new < part_limit_q[part]));
+    assign reg_part_mask[part]  = part_mask_q[part];
+    assign reg_part_limit[part] = part_limit_q[part];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -349,12 +398,10 @@ module nb_regs
         part_limit_q[part] <= 16'hFFFF;
       end else begin
         if (mask_write) begin
-          part_mask_q[part] <= (part_mask_q[part] & ~byte_mask[15:0]) |
-                               (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+          part_mask_q[part] <= mask_new;
         end
         if (limit_write) begin
-          part_limit_q[part] <= (part_limit_q[part] & ~byte_mask[15:0]) |
-                                (apb_slice_pwdata[15:0] & byte_mask[15:0]);
+          part_limit_q[part] <= limit_new;
         end
       end
     end
@@ -393,6 +440,70 @@ module nb_regs
 
   assign reg_mem_rd_cap = read_cap_q;
   assign reg_mem_wr_cap = write_cap_q;
+  assign reg_io_mshr_cap = mshr_caps_q[5:0];
+  assign reg_maint_mshr_cap = mshr_caps_q[13:8];
+  assign reg_scrub_enable = scrub_ctrl_q[0];
+  assign reg_scrub_interval = scrub_ctrl_q[31:16];
+
+  assign reg_maint_reclaim_valid = reclaim_ask != '0;
+  assign reg_maint_reclaim_part  = reclaim_ask;
+  assign reg_maint_damage_clear  = write_access && (addr == AddrDamageCtrl) &&
+                                   apb_slice_pstrb[0] && apb_slice_pwdata[0];
+
+  // ---------------------------------------------------------------------------
+  // Maintenance commands and status
+  // ---------------------------------------------------------------------------
+
+  nb_maint_cmd_e cmd_op;
+  logic          cmd_write;
+  logic          cmd_setway;
+  logic          cmd_ok;
+  logic          flush_done_q;
+  logic          reclaim_done_q;
+  logic          maint_done_q;
+  logic          maint_rejected_q;
+
+  assign cmd_op     = nb_maint_cmd_e'(apb_slice_pwdata[2:0]);
+  assign cmd_write  = write_access && (addr == AddrMaintCmd) && apb_slice_pstrb[0];
+  assign cmd_setway = (cmd_op == NB_CMD_SETWAY_CLEAN) || (cmd_op == NB_CMD_SETWAY_CLEAN_INVAL);
+  assign cmd_ok     = (cmd_op >= NB_CMD_RANGE_CLEAN) && (cmd_op <= NB_CMD_FULL_FLUSH) &&
+                      !maint_reg_cmd_busy && !maint_reg_flush_busy &&
+                      (!cmd_setway || (32'(maint_setway_q[10:0]) < LLC_SETS));
+
+  assign reg_maint_cmd_valid = cmd_write && cmd_ok;
+
+  always_comb begin
+    reg_maint_cmd       = '0;
+    reg_maint_cmd.op    = cmd_op;
+    reg_maint_cmd.start = {maint_start_hi_q, maint_start_lo_q[31:6]};
+    reg_maint_cmd.last  = {maint_end_hi_q, maint_end_lo_q[31:6]};
+    reg_maint_cmd.set   = maint_setway_q[10:0];
+    reg_maint_cmd.way   = maint_setway_q[19:16];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_done_q     <= 1'b0;
+      reclaim_done_q   <= 1'b0;
+      maint_done_q     <= 1'b0;
+      maint_rejected_q <= 1'b0;
+    end else begin
+      if (cmd_write && !cmd_ok) begin
+        maint_rejected_q <= 1'b1;
+      end else if (reg_maint_cmd_valid) begin
+        maint_rejected_q <= 1'b0;
+      end
+
+      if (reg_maint_cmd_valid) maint_done_q <= 1'b0;
+      else if (maint_reg_cmd_done) maint_done_q <= 1'b1;
+
+      if (reg_maint_cmd_valid && (cmd_op == NB_CMD_FULL_FLUSH)) flush_done_q <= 1'b0;
+      else if (maint_reg_flush_done) flush_done_q <= 1'b1;
+
+      if (reg_maint_reclaim_valid) reclaim_done_q <= 1'b0;
+      else if (maint_reg_reclaim_done) reclaim_done_q <= 1'b1;
+    end
+  end
 
   function automatic logic kind_has_addr(nb_err_kind_e kind);
     return !((kind == NB_ERR_TAG_CE) || (kind == NB_ERR_TAG_UE) || (kind == NB_ERR_SF_CE) ||
@@ -403,9 +514,6 @@ module nb_regs
     if (offset[1:0] != 2'd0) return 1'b0;
     if ((offset >= 12'h104) && (offset <= 12'h110)) return 1'b1;
     if ((offset >= 12'h140) && (offset <= 12'h18C)) return 1'b1;
-    if (offset == 12'h248) return 1'b1;
-    if (offset == 12'h400) return 1'b1;
-    if ((offset[11:8] == 4'h5) && (offset[3:0] == 4'h8)) return 1'b1;
     if ((offset[11:8] == 4'h6) && (offset[3:0] != 4'hC)) return 1'b1;
     return 1'b0;
   endfunction
@@ -419,7 +527,17 @@ module nb_regs
   logic [31:0] status_word;
   logic [47:6] first_addr;
 
-  assign status_word = {31'd0, pipe_all_init_done};
+  assign status_word = {
+    24'd0,
+    maint_rejected_q,
+    maint_done_q,
+    maint_reg_cmd_busy,
+    reclaim_done_q,
+    maint_reg_reclaim_busy,
+    flush_done_q,
+    maint_reg_flush_busy,
+    pipe_all_init_done
+  };
   assign first_addr  = first_event_q.line;
 
   always_comb begin
@@ -448,7 +566,9 @@ module nb_regs
       AddrMshrCaps:  read_data = mshr_caps_q;
       AddrScrubCtrl: read_data = scrub_ctrl_q;
       AddrErrCtrl:   read_data = '0;
-      AddrDamageStatus: read_data = {30'd0, sf_marked_q, llc_marked_q};
+      AddrDamageStatus: read_data = {29'd0, maint_reg_damage_busy, sf_marked_q, llc_marked_q};
+      AddrDamageCtrl:   read_data = '0;
+      AddrMaintCmd:     read_data = '0;
       AddrDamageCount:  read_data = {sf_mark_count_q, llc_mark_count_q};
       AddrMaintStartLo: read_data = maint_start_lo_q;
       AddrMaintStartHi: read_data = {16'd0, maint_start_hi_q};
@@ -462,6 +582,8 @@ module nb_regs
           read_data = {16'd0, part_mask_q[addr[7:4]]};
         end else if ((addr[11:8] == 4'h5) && (addr[3:0] == 4'h4)) begin
           read_data = {16'd0, part_limit_q[addr[7:4]]};
+        end else if ((addr[11:8] == 4'h5) && (addr[3:0] == 4'h8)) begin
+          read_data = {16'd0, part_reg_occ[addr[7:4]]};
         end else begin
           // Mapped registers of blocks that are not built yet read as zero
           read_hit = reserved_mapped(addr);

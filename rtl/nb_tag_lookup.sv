@@ -16,9 +16,8 @@ module nb_tag_lookup
   input  nb_sf_row_t    sf_row,
   input  nb_llc_ways_t  llc_busy,
   input  nb_sf_ways_t   sf_busy,
+  input  nb_part_t      part,
   input  nb_llc_ways_t  alloc_mask,
-  input  logic          alloc_at_limit,
-  input  nb_llc_ways_t  alloc_own_part,
   input  nb_sf_way_t    sf_pointer,
   output nb_tag_look_t  look
 );
@@ -63,32 +62,52 @@ module nb_tag_lookup
   assign presence = (|sf_match) ? sf_entry.presence : '0;
   assign others   = presence & ~(nb_core_mask_t'(1) << core);
 
-  // LLC victim among allowed ways that no live tracker owns. At the
-  // occupancy limit only the partition's own lines are candidates.
+  // LLC victims among allowed ways that no live tracker owns. Whether the
+  // partition is at its limit is known only in P4, so both choices are made:
+  // any allowed way, and only the partition's own valid lines.
   nb_llc_ways_t llc_valid;
+  nb_llc_ways_t llc_own;
   nb_llc_ways_t llc_cand;
+  nb_llc_ways_t own_cand;
   nb_rrpv_row_t llc_rrpv;
   logic         llc_vic_found;
   logic         llc_vic_invalid;
   nb_llc_way_t  llc_vic_way;
   nb_rrpv_row_t llc_aged;
+  logic         own_found;
+  logic         own_invalid;
+  nb_llc_way_t  own_way;
+  nb_rrpv_row_t own_aged;
 
   for (genvar way = 0; way < NB_LLC_WAYS; way++) begin : g_llc_fields
     assign llc_valid[way] = llc_row[way].valid;
     assign llc_rrpv[way]  = llc_row[way].rrpv;
+    assign llc_own[way]   = llc_row[way].valid && (llc_row[way].part == part);
   end
 
-  assign llc_cand = alloc_mask & ~llc_busy & (alloc_at_limit ? alloc_own_part : '1);
+  assign llc_cand = alloc_mask & ~llc_busy;
+  assign own_cand = llc_cand & llc_own;
 
   nb_srrip u_srrip (
     .way_valid     (llc_valid),
     .way_rrpv      (llc_rrpv),
     .candidate     (llc_cand),
-    .take_invalid  (!alloc_at_limit),
+    .take_invalid  (1'b1),
     .victim_found  (llc_vic_found),
     .victim_invalid(llc_vic_invalid),
     .victim_way    (llc_vic_way),
     .aged_rrpv     (llc_aged)
+  );
+
+  nb_srrip u_srrip_own (
+    .way_valid     (llc_valid),
+    .way_rrpv      (llc_rrpv),
+    .candidate     (own_cand),
+    .take_invalid  (1'b0),
+    .victim_found  (own_found),
+    .victim_invalid(own_invalid),
+    .victim_way    (own_way),
+    .aged_rrpv     (own_aged)
   );
 
   // SF victim
@@ -148,6 +167,10 @@ module nb_tag_lookup
     look.llc_vic_way     = llc_vic_way;
     look.llc_vic_wait    = !llc_vic_found && ((alloc_mask & llc_busy) != '0);
     look.llc_aged_rrpv   = llc_aged;
+    look.llc_own_found   = own_found;
+    look.llc_own_way     = own_way;
+    look.llc_own_wait    = !own_found && ((alloc_mask & llc_busy) != '0);
+    look.llc_own_aged_rrpv = own_aged;
     look.sf_vic_found    = sf_vic_found;
     look.sf_vic_invalid  = sf_vic_invalid;
     look.sf_vic_way      = sf_vic_way;

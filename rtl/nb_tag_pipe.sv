@@ -11,6 +11,7 @@ module nb_tag_pipe
   import nb_pkg::*;
   import nb_tag_pkg::*;
   import nb_entry_ecc::*;
+  import nb_maint_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -58,7 +59,16 @@ module nb_tag_pipe
   output nb_err_evt_t     pipe_reg_err_p4,
   output nb_tag_err_cnt_t pipe_reg_err_cnt_p4,
   output logic            pipe_lrn_evt_valid_p5,
-  output nb_lrn_evt_t     pipe_lrn_evt_p5
+  output nb_lrn_evt_t     pipe_lrn_evt_p5,
+
+  // Partitions and maintenance
+  input  nb_way_mask_t   reg_pipe_part_mask [NB_PARTS],
+  input  nb_part_count_t reg_pipe_part_limit[NB_PARTS],
+  output nb_part_count_t pipe_reg_part_occ  [NB_PARTS],
+  input  logic           maint_pipe_flush_active,
+  input  nb_part_mask_t  maint_pipe_reclaim_part,
+  output logic           pipe_maint_valid_p5,
+  output nb_maint_p4_t   pipe_maint_p5
 );
 
   localparam int unsigned LlcRows = LLC_SETS / NB_BANKS;
@@ -153,6 +163,9 @@ module nb_tag_pipe
   logic                       p4_llc_mark_q;
   logic                       p4_sf_mark_q;
   nb_tag_look_t               p4_look_q;
+  nb_llc_ways_t               p4_llc_busy_q;
+  nb_sf_ways_t                p4_sf_busy_q;
+  logic                       p4_reclaim_evict_q;
 
   logic                       p5_valid_q;
   nb_bank_t                   p5_bank_q;
@@ -417,15 +430,40 @@ module nb_tag_pipe
 
   nb_sf_way_t   sf_pointer_q   [NB_BANKS];
   nb_tag_look_t p3_look;
-  nb_llc_ways_t alloc_mask;
-  logic         alloc_at_limit;
-  nb_llc_ways_t alloc_own_part;
+  nb_way_mask_t alloc_mask;
+  logic         p4_at_limit;
+  nb_llc_row_t  p4_llc_after;
+  nb_part_mask_t part_over_limit;
 
-  // Partition way mask and occupancy limit. The baseline allows every way
-  // and has no limit.
-  assign alloc_mask     = '1;
-  assign alloc_at_limit = 1'b0;
-  assign alloc_own_part = '0;
+  nb_part u_part (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .reg_part_mask   (reg_pipe_part_mask),
+    .reg_part_limit  (reg_pipe_part_limit),
+    .part_reg_occ    (pipe_reg_part_occ),
+    .part_over_limit (part_over_limit),
+    .p2_valid        (p2_valid_q),
+    .p2_part         (p2_rec_q.part),
+    .part_mask_p3    (alloc_mask),
+    .p3_valid        (p3_valid_q),
+    .p3_part         (p3_rec_q.part),
+    .p4_valid        (p4_valid_q),
+    .p4_part         (p4_rec_q.part),
+    .part_at_limit_p4(p4_at_limit),
+    .p4_llc_old      (p4_llc_q),
+    .p4_llc_new      (p4_llc_after)
+  );
+
+  // A reclaim pass takes its way when the line's partition is being
+  // reclaimed and the way lies outside its mask or the partition is over
+  // its limit
+  nb_llc_entry_t p3_target;
+  logic          p3_reclaim_evict;
+
+  assign p3_target        = p3_llc_q[p3_op_q.setway_way];
+  assign p3_reclaim_evict = p3_target.valid && maint_pipe_reclaim_part[p3_target.part] &&
+                            (!reg_pipe_part_mask[p3_target.part][p3_op_q.setway_way] ||
+                             part_over_limit[p3_target.part]);
 
   nb_tag_lookup #(
     .LLC_SETS(LLC_SETS)
@@ -436,9 +474,8 @@ module nb_tag_pipe
     .sf_row        (p3_sf_q),
     .llc_busy      (p3_llc_busy_q),
     .sf_busy       (p3_sf_busy_q),
+    .part          (p3_rec_q.part),
     .alloc_mask    (alloc_mask),
-    .alloc_at_limit(alloc_at_limit),
-    .alloc_own_part(alloc_own_part),
     .sf_pointer    (sf_pointer_q[nb_bank_of(p3_op_q.line)]),
     .look          (p3_look)
   );
@@ -466,6 +503,23 @@ module nb_tag_pipe
       p4_llc_mark_q <= p3_llc_mark_q;
       p4_sf_mark_q  <= p3_sf_mark_q;
       p4_look_q     <= p3_look;
+      p4_llc_busy_q <= p3_llc_busy_q;
+      p4_sf_busy_q  <= p3_sf_busy_q;
+      p4_reclaim_evict_q <= p3_reclaim_evict;
+    end
+  end
+
+  // At its limit a partition replaces one of its own lines or bypasses
+  nb_tag_look_t p4_look;
+
+  always_comb begin
+    p4_look = p4_look_q;
+    if (p4_at_limit) begin
+      p4_look.llc_vic_found   = p4_look_q.llc_own_found;
+      p4_look.llc_vic_invalid = 1'b0;
+      p4_look.llc_vic_way     = p4_look_q.llc_own_way;
+      p4_look.llc_vic_wait    = p4_look_q.llc_own_wait;
+      p4_look.llc_aged_rrpv   = p4_look_q.llc_own_aged_rrpv;
     end
   end
 
@@ -481,6 +535,8 @@ module nb_tag_pipe
   logic        dec_sf_mark;
   logic        dec_pointer_move;
   nb_sf_way_t  dec_pointer_next;
+  logic         dec_maint_valid;
+  nb_maint_p4_t dec_maint;
 
   nb_decide #(
     .LLC_SETS(LLC_SETS)
@@ -490,7 +546,7 @@ module nb_tag_pipe
     .rec          (p4_rec_q),
     .fwd          (p4_fwd_q),
     .fwd_wbb      (p4_fwd_wbb_q),
-    .look         (p4_look_q),
+    .look         (p4_look),
     .llc_row      (p4_llc_q),
     .sf_row       (p4_sf_q),
     .llc_ce       (p4_llc_ce_q),
@@ -520,8 +576,31 @@ module nb_tag_pipe
     .llc_mark_next(dec_llc_mark),
     .sf_mark_next (dec_sf_mark),
     .pointer_move (dec_pointer_move),
-    .pointer_next (dec_pointer_next)
+    .pointer_next (dec_pointer_next),
+    .flush_active (maint_pipe_flush_active),
+    .llc_busy     (p4_llc_busy_q),
+    .sf_busy      (p4_sf_busy_q),
+    .reclaim_evict(p4_reclaim_evict_q),
+    .maint_valid  (dec_maint_valid),
+    .maint_result (dec_maint)
   );
+
+  assign p4_llc_after = dec_llc_next;
+
+  // Set/way outcome back to the maintenance engine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_maint_valid_p5 <= 1'b0;
+    end else begin
+      pipe_maint_valid_p5 <= p4_valid_q && dec_maint_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_valid_q && dec_maint_valid) begin
+      pipe_maint_p5 <= dec_maint;
+    end
+  end
 
   assign pipe_trk_upd_id_p4        = p4_op_q.trk;
   assign pipe_trk_alloc_id_p4      = p4_op_q.spare_wbb;
