@@ -237,8 +237,79 @@ its queue (``dat_arb_credit_ret``).
 
 Priorities in P0, highest first: tracker passes, I/O line operations, core
 requests in round robin over cores, maintenance and scrub, with one slot in
-sixteen guaranteed to the last two. Among tracker passes the arbiter takes the
+sixteen guaranteed to the last two (see `Maintenance and scrubbing`_). Among tracker passes the arbiter takes the
 lowest ready ID after a rotating pointer.
+
+Partitions
+----------
+
+``nb_part`` sits in the tag pipe. The way mask and limit of a pass's
+partition are read by partition ID in P2 and registered for P3, so P3 only
+ANDs the mask into the candidate ways. P3 runs SRRIP twice over the same row:
+once over every allowed way, and once over the allowed ways that hold a valid
+line of the pass's partition (no invalid way, the at-limit choice). P4 picks
+one of the two.
+
+Occupancy changes are found by comparing the row P4 read with the row it
+writes: a way whose valid line appears, disappears or changes tag or
+partition gives one increment and one decrement at most per pass. The event is
+registered and added to the counts in the next cycle. A pass's limit test must
+see every pass ahead of it, so P3 adds the event being committed in that cycle
+and registers the comparison for the three outcomes of the pass just ahead
+(one line fewer, the same, one more). In P4 the registered event of that pass
+selects the outcome. Two allocations that race for the last line under a
+limit are therefore decided exactly in pass order. A tag double-bit error
+clears the way in P2, before the comparison, so it changes no count.
+
+A write to ``NB_PART_WAYMASK`` that clears a bit, or to ``NB_PART_LIMIT`` that
+lowers the value, sets the partition in the engine's reclaim mask.
+
+Maintenance and scrubbing
+-------------------------
+
+``nb_maint`` runs one job at a time: a range command, a set/way command, a
+full flush, a reclaim walk or the damaged-mark clear. Each job is a walk that
+offers one pass at a time on the arbiter's maintenance input and moves on when
+the pass has left P1 (a squash repeats it). The pass types are:
+
+================================  ====================================================
+Pass                              Work in P4
+================================  ====================================================
+``NB_OP_MAINT_LINE``, clean       snoop an owner with SnpShared and clear X, dirty
+                                  owner data goes to memory by a data pass that also
+                                  drops the LLC copy, a dirty LLC copy without owner
+                                  is read into the MSHR and written to memory
+``NB_OP_MAINT_LINE``, invalidate  snoop every holder with SnpInvalidate, free the SF
+                                  entry, invalidate the LLC copy, dirty data (owner's
+                                  or LLC's) to memory
+set/way clean or invalidate       act on one way. A dirty line goes to the spare WBB
+(also flush LLC walk, reclaim)    like a dirty victim (``bank_read``, ``mem_write``)
+SF probe (flush SF walk)          report the SF row to the engine, clear its mark
+damaged-mark clear                rewrite both rows with clear marks
+``NB_OP_SCRUB``                   queue ``NB_BANK_SCRUB`` for a valid way no tracker
+                                  owns
+================================  ====================================================
+
+Line passes take an MSHR under ``NB_MSHR_CAPS.MAINT_CAP``. Set/way passes own
+no tracker and skip the CAM. A set/way pass that finds its way in the busy
+mask reports it in ``pipe_maint_p5``, and the engine repeats the whole walk
+once it ends. The SF walk probes one SF set per pass and then issues one
+clean-invalidate line pass for each valid entry, so back-invalidations of the
+flush never allocate.
+
+A job that wrote memory ends in two steps. First every MSHR it took and every
+victim WBB it created must be free (the WBBs free at their last W beat). Then
+the engine takes a snapshot of the AXI write IDs that have an AW presented or
+taken and no B yet, watches the B channel, and reports done when the snapshot
+is empty. While a flush is accepted and not done, ``maint_pipe_flush_active``
+sends dirty WriteBacks and dirty back-invalidation data to memory and drops
+the LLC copy.
+
+``nb_scrub`` walks every way of every set, offering an ``NB_OP_SCRUB`` pass
+at most every ``NB_SCRUB_CTRL.INTERVAL`` cycles. Maintenance and scrub share
+the arbiter's last place and its guaranteed slot: after fifteen slots taken by
+others, the next ready maintenance or scrub pass wins over everything, and the
+two alternate.
 
 Data path
 ---------

@@ -729,7 +729,7 @@ module nb_decide
     lrn.read_hit  = act && llc_source;
     lrn.evict     = act && ev_apply;
     lrn.dead_hint = act && ev_apply && dead;
-    lrn.bypass    = act && is_wb && ev_apply && !look.llc_hit && !wb_alloc;
+    lrn.bypass    = act && is_wb && ev_apply && ((!look.llc_hit && !wb_alloc) || flush_wb);
     lrn.alloc     = alloc_write;
     lrn.core      = core;
     lrn.cls       = llc_source ? hit_entry.cls : rec.cls;

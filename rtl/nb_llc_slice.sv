@@ -296,7 +296,7 @@ module nb_llc_slice
   logic [5:0]  reg_mem_wr_cap;
 
   // Partitions, maintenance and scrubber
-  logic [5:0]     reg_io_mshr_cap;
+  logic [5:0]     reg_io_cap;
   logic [5:0]     reg_maint_mshr_cap;
   nb_way_mask_t   reg_part_mask [NB_PARTS];
   nb_part_count_t reg_part_limit[NB_PARTS];
@@ -466,9 +466,11 @@ module nb_llc_slice
     .trk_reg_err          (trk_reg_err),
     .ing_reg_err_valid    (ing_reg_err_valid),
     .ing_reg_err          (ing_reg_err),
+    .io_reg_err_valid     (1'b0),
+    .io_reg_err           ('0),
     .reg_mem_rd_cap       (reg_mem_rd_cap),
     .reg_mem_wr_cap       (reg_mem_wr_cap),
-    .reg_io_mshr_cap        (reg_io_mshr_cap),
+    .reg_io_cap             (reg_io_cap),
     .reg_maint_mshr_cap     (reg_maint_mshr_cap),
     .reg_part_mask          (reg_part_mask),
     .reg_part_limit         (reg_part_limit),

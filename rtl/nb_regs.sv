@@ -48,11 +48,13 @@ module nb_regs
   input  nb_err_evt_t trk_reg_err,
   input  logic        ing_reg_err_valid,
   input  nb_err_evt_t ing_reg_err,
+  input  logic        io_reg_err_valid,
+  input  nb_err_evt_t io_reg_err,
 
   // Configuration
   output logic [5:0] reg_mem_rd_cap,
   output logic [5:0] reg_mem_wr_cap,
-  output logic [5:0] reg_io_mshr_cap,
+  output logic [5:0] reg_io_cap,
   output logic [5:0] reg_maint_mshr_cap,
 
   // Partitions
@@ -108,7 +110,7 @@ module nb_regs
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam int unsigned ErrKinds = 10;
   localparam int unsigned IrqBits = 11;
-  localparam int unsigned Sources = NB_BANKS + 4;
+  localparam int unsigned Sources = NB_BANKS + 5;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCount = 12'h244;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCtrl = 12'h248;
@@ -164,6 +166,8 @@ module nb_regs
   assign source_event[NB_BANKS + 2] = trk_reg_err;
   assign source_valid[NB_BANKS + 3] = ing_reg_err_valid;
   assign source_event[NB_BANKS + 3] = ing_reg_err;
+  assign source_valid[NB_BANKS + 4] = io_reg_err_valid;
+  assign source_event[NB_BANKS + 4] = io_reg_err;
 
   // Counts per kind this cycle. Data errors count words and tag and SF errors
   // count ways, so those come from the units' own counts, not from events.
@@ -440,7 +444,7 @@ module nb_regs
 
   assign reg_mem_rd_cap = read_cap_q;
   assign reg_mem_wr_cap = write_cap_q;
-  assign reg_io_mshr_cap = mshr_caps_q[5:0];
+  assign reg_io_cap = mshr_caps_q[5:0];
   assign reg_maint_mshr_cap = mshr_caps_q[13:8];
   assign reg_scrub_enable = scrub_ctrl_q[0];
   assign reg_scrub_interval = scrub_ctrl_q[31:16];
