@@ -277,7 +277,9 @@ module nb_issue_arb
     arb_pipe_op_p0.spare_wbb   = trk_arb_spare_id;
     if (issue_ms) begin
       arb_pipe_op_p0.src        = ms_pick_scrub ? NB_SRC_SCRUB : NB_SRC_MAINT;
-      arb_pipe_op_p0.trk        = nb_trk_t'(mshr_pick);
+      // A set/way or scrub pass has no tracker, and an ID past the last one
+      // keeps every tracker's ways in its busy mask
+      arb_pipe_op_p0.trk        = issue_ms_line ? nb_trk_t'(mshr_pick) : nb_trk_t'(NB_TRACKERS);
       arb_pipe_op_p0.setway     = !issue_ms_line;
       arb_pipe_op_p0.setway_way = ms_pass.way;
       arb_pipe_op_p0.maint_kind = ms_pass.kind;

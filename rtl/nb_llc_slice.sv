@@ -326,6 +326,8 @@ module nb_llc_slice
   nb_maint_p4_t   pipe_maint_p5;
   logic           maint_pipe_flush_active;
   nb_part_mask_t  maint_pipe_reclaim_part;
+  logic           maint_pipe_recount_start;
+  logic           maint_pipe_recount_commit;
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -526,6 +528,8 @@ module nb_llc_slice
     .pipe_maint_p5          (pipe_maint_p5),
     .maint_pipe_flush_active(maint_pipe_flush_active),
     .maint_pipe_reclaim_part(maint_pipe_reclaim_part),
+    .maint_pipe_recount_start(maint_pipe_recount_start),
+    .maint_pipe_recount_commit(maint_pipe_recount_commit),
     .trk_arb_mshr_free      (trk_arb_mshr_free),
     .pipe_trk_alloc_valid_p4(pipe_trk_alloc_valid_p4),
     .pipe_trk_alloc_id_p4   (pipe_trk_alloc_id_p4),
@@ -605,6 +609,8 @@ module nb_llc_slice
     .pipe_reg_part_occ        (part_reg_occ),
     .maint_pipe_flush_active  (maint_pipe_flush_active),
     .maint_pipe_reclaim_part  (maint_pipe_reclaim_part),
+    .maint_pipe_recount_start (maint_pipe_recount_start),
+    .maint_pipe_recount_commit(maint_pipe_recount_commit),
     .pipe_maint_valid_p5      (pipe_maint_valid_p5),
     .pipe_maint_p5            (pipe_maint_p5)
   );

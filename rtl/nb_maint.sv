@@ -49,6 +49,8 @@ module nb_maint
   input  nb_maint_p4_t   pipe_maint_p5,
   output logic           maint_pipe_flush_active,
   output nb_part_mask_t  maint_pipe_reclaim_part,
+  output logic           maint_pipe_recount_start,
+  output logic           maint_pipe_recount_commit,
 
   // Trackers of our passes
   input logic        trk_arb_mshr_free[NB_MSHRS],
@@ -512,6 +514,19 @@ module nb_maint
   assign maint_reg_damage_done = job_done && (job_q == JOB_DAMAGE);
 
   assign maint_pipe_flush_active = maint_reg_flush_busy;
+
+  // Every LLC walk recounts the occupancies, and one that ends without a
+  // busy way replaces them
+  logic llc_walk;
+  logic settled;
+
+  assign llc_walk = ((job_q == JOB_FLUSH) && !sf_phase_q) || (job_q == JOB_RECLAIM);
+  assign settled  = (step_q == STEP_SETTLE) && (in_flight_q == '0) && !pipe_maint_valid_p5;
+
+  assign maint_pipe_recount_start  = (job_start && ((job_next == JOB_FLUSH) ||
+                                                    (job_next == JOB_RECLAIM))) ||
+                                     (settled && llc_walk && rewalk_q);
+  assign maint_pipe_recount_commit = settled && llc_walk && !rewalk_q;
   assign maint_pipe_reclaim_part = (job_q == JOB_RECLAIM) ? reclaim_now_q : '0;
 
 endmodule

@@ -6,6 +6,10 @@
 // test of a pass therefore sees the counts two passes late: P3 adds the event
 // being committed and keeps three outcomes, and P4 picks one by the event of
 // the pass just ahead, so two allocations never both take the last line.
+// To keep adders out of P3, P2 registers the limit shifted by -2 to +2 and P3
+// only compares.
+// An LLC walk of the maintenance engine recounts every partition on the way,
+// because a tag double-bit error drops a line without its decrement.
 
 module nb_part
   import nb_pkg::*;
@@ -33,7 +37,14 @@ module nb_part
 
   // Row images of the pass in P4
   input nb_llc_row_t p4_llc_old,
-  input nb_llc_row_t p4_llc_new
+  input nb_llc_row_t p4_llc_new,
+
+  // Recount by an LLC walk
+  input logic        p4_walk,
+  input nb_llc_way_t p4_walk_way,
+  input nb_llc_set_t p4_set,
+  input logic        recount_start,
+  input logic        recount_commit
 );
 
   localparam int unsigned CountW = $bits(nb_part_count_t) + 1;
@@ -43,45 +54,74 @@ module nb_part
   nb_part_count_t count_q[NB_PARTS];
   nb_occ_evt_t    event_q;
 
-  function automatic wide_count_t adjust(wide_count_t value, nb_occ_evt_t change, nb_part_t part);
-    wide_count_t result;
-    result = value;
-    if (change.inc && (change.inc_part == part)) result = result + 1'b1;
-    if (change.dec && (change.dec_part == part)) result = result - 1'b1;
-    return result;
-  endfunction
 
   // ---------------------------------------------------------------------------
   // P2: mask and limit of the pass's partition
   // ---------------------------------------------------------------------------
 
-  nb_part_count_t limit_p3_q;
+  // Limit shifted by k - 2 for k = 0 to 4, floored at zero
+  localparam int unsigned Shifts = 5;
+
+  nb_part_count_t limit_p2;
+  wide_count_t    shifted_p2[Shifts];
+  wide_count_t    shifted_q [Shifts];
+
+  assign limit_p2 = reg_part_limit[p2_part];
+
+  for (genvar k = 0; k < Shifts; k++) begin : g_shift
+    if (k < 2) begin : g_down
+      assign shifted_p2[k] = (limit_p2 >= nb_part_count_t'(2 - k)) ?
+                             CountW'(limit_p2) - CountW'(2 - k) : '0;
+    end else begin : g_up
+      assign shifted_p2[k] = CountW'(limit_p2) + CountW'(k - 2);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (p2_valid) begin
       part_mask_p3 <= reg_part_mask[p2_part];
-      limit_p3_q   <= reg_part_limit[p2_part];
+      shifted_q    <= shifted_p2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // P3: count after the event being committed, compared three ways
+  // P3: compares for the count after the event being committed
   // ---------------------------------------------------------------------------
 
-  wide_count_t after_commit;
-  wide_count_t limit_wide;
-  logic        at_less_one_q;
-  logic        at_same_q;
-  logic        at_plus_one_q;
+  // ge[k]: count >= limit + k - 2
+  wide_count_t        count_p3;
+  logic [Shifts-1:0]  ge;
+  logic               commit_inc;
+  logic               commit_dec;
+  logic               at_less_one_q;
+  logic               at_same_q;
+  logic               at_plus_one_q;
 
-  assign after_commit = adjust(CountW'(count_q[p3_part]), event_q, p3_part);
-  assign limit_wide   = CountW'(limit_p3_q);
+  assign count_p3   = CountW'(count_q[p3_part]);
+  assign commit_inc = event_q.inc && (event_q.inc_part == p3_part);
+  assign commit_dec = event_q.dec && (event_q.dec_part == p3_part);
 
+  for (genvar k = 0; k < Shifts; k++) begin : g_ge
+    assign ge[k] = count_p3 >= shifted_q[k];
+  end
+
+  // count + c + a >= limit is count >= limit - c - a, with c the committing
+  // change and a the change of the pass ahead (-1, 0 or +1)
   always_ff @(posedge clk) begin
     if (p3_valid) begin
-      at_less_one_q <= after_commit > limit_wide;
-      at_same_q     <= after_commit >= limit_wide;
-      at_plus_one_q <= (after_commit + 1'b1) >= limit_wide;
+      if (commit_inc && !commit_dec) begin
+        at_less_one_q <= ge[2];
+        at_same_q     <= ge[1];
+        at_plus_one_q <= ge[0];
+      end else if (commit_dec && !commit_inc) begin
+        at_less_one_q <= ge[4];
+        at_same_q     <= ge[3];
+        at_plus_one_q <= ge[2];
+      end else begin
+        at_less_one_q <= ge[3];
+        at_same_q     <= ge[2];
+        at_plus_one_q <= ge[1];
+      end
     end
   end
 
@@ -112,6 +152,8 @@ module nb_part
   nb_llc_ways_t enters;
   nb_llc_ways_t leaves;
   nb_occ_evt_t  event_p4;
+  nb_llc_way_t  enter_way;
+  nb_llc_way_t  leave_way;
 
   for (genvar way = 0; way < NB_LLC_WAYS; way++) begin : g_diff
     logic replaced;
@@ -122,15 +164,19 @@ module nb_part
   end
 
   always_comb begin
-    event_p4 = '0;
+    event_p4  = '0;
+    enter_way = '0;
+    leave_way = '0;
     for (int way = NB_LLC_WAYS - 1; way >= 0; way--) begin
       if (enters[way]) begin
         event_p4.inc      = 1'b1;
         event_p4.inc_part = p4_llc_new[way].part;
+        enter_way         = nb_llc_way_t'(way);
       end
       if (leaves[way]) begin
         event_p4.dec      = 1'b1;
         event_p4.dec_part = p4_llc_old[way].part;
+        leave_way         = nb_llc_way_t'(way);
       end
     end
     if (!p4_valid) event_p4 = '0;
@@ -145,23 +191,75 @@ module nb_part
   end
 
   // ---------------------------------------------------------------------------
+  // Recount
+  // ---------------------------------------------------------------------------
+
+  // The walk visits slots {way, set} in increasing order. Its own pass adds
+  // the line it leaves in its way. Any other change counts only in a slot
+  // the walk has passed, since the walk will see the others. A pass on the
+  // same set as a walk pass is never in the pipe with it, so comparing in P4
+  // is exact.
+  localparam int unsigned SlotW = NB_LLC_WAY_W + NB_LLC_SET_W;
+
+  logic [SlotW:0] walk_next_q;
+  nb_occ_evt_t    shadow_event_p4;
+  nb_occ_evt_t    shadow_event_q;
+  nb_part_count_t shadow_q[NB_PARTS];
+
+  always_comb begin
+    shadow_event_p4 = '0;
+    if (p4_valid && p4_walk) begin
+      shadow_event_p4.inc      = p4_llc_new[p4_walk_way].valid;
+      shadow_event_p4.inc_part = p4_llc_new[p4_walk_way].part;
+    end else begin
+      shadow_event_p4 = event_p4;
+      if ({1'b0, enter_way, p4_set} >= walk_next_q) shadow_event_p4.inc = 1'b0;
+      if ({1'b0, leave_way, p4_set} >= walk_next_q) shadow_event_p4.dec = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_next_q    <= '0;
+      shadow_event_q <= '0;
+    end else if (recount_start) begin
+      walk_next_q    <= '0;
+      shadow_event_q <= '0;
+    end else begin
+      if (p4_valid && p4_walk) walk_next_q <= {1'b0, p4_walk_way, p4_set} + 1'b1;
+      shadow_event_q <= shadow_event_p4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Counts
   // ---------------------------------------------------------------------------
 
   for (genvar part = 0; part < NB_PARTS; part++) begin : g_count
-    logic grow;
-    logic shrink;
+    logic           grow;
+    logic           shrink;
+    logic           shadow_grow;
+    logic           shadow_shrink;
+    nb_part_count_t shadow_next;
     assign grow   = event_q.inc && (event_q.inc_part == nb_part_t'(part));
     assign shrink = event_q.dec && (event_q.dec_part == nb_part_t'(part));
+    assign shadow_grow   = shadow_event_q.inc && (shadow_event_q.inc_part == nb_part_t'(part));
+    assign shadow_shrink = shadow_event_q.dec && (shadow_event_q.dec_part == nb_part_t'(part));
+    assign shadow_next   = shadow_q[part] + nb_part_count_t'(shadow_grow) -
+                           nb_part_count_t'(shadow_shrink);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         count_q[part]         <= '0;
+        shadow_q[part]        <= '0;
         part_over_limit[part] <= 1'b0;
       end else begin
-        if (grow != shrink) begin
+        if (recount_commit) begin
+          count_q[part] <= shadow_next;
+        end else if (grow != shrink) begin
           count_q[part] <= grow ? count_q[part] + 1'b1 : count_q[part] - 1'b1;
         end
+        shadow_q[part]        <= recount_start ? '0 : shadow_next;
         part_over_limit[part] <= count_q[part] > reg_part_limit[part];
       end
     end

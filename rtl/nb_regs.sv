@@ -110,6 +110,7 @@ module nb_regs
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam int unsigned ErrKinds = 10;
   localparam int unsigned IrqBits = 11;
+  localparam logic [IrqBits-1:0] IrqDefined = 11'h77F;
   localparam int unsigned Sources = NB_BANKS + 5;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCount = 12'h244;
@@ -320,7 +321,7 @@ module nb_regs
       end
       if (write_access && (addr == AddrIrqEnable)) begin
         irq_enable_q <= (irq_enable_q & ~byte_mask[IrqBits-1:0]) |
-                        (apb_slice_pwdata[IrqBits-1:0] & byte_mask[IrqBits-1:0]);
+                        (apb_slice_pwdata[IrqBits-1:0] & byte_mask[IrqBits-1:0] & IrqDefined);
       end
     end
   end
@@ -339,6 +340,11 @@ module nb_regs
   endfunction
 
   // Control registers
+  logic [15:0] scrub_interval_new;
+
+  assign scrub_interval_new = (scrub_ctrl_q[31:16] & ~byte_mask[31:16]) |
+                              (apb_slice_pwdata[31:16] & byte_mask[31:16]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       learn_ctrl_q <= 32'h0000_0030;
@@ -362,8 +368,7 @@ module nb_regs
       if (addr == AddrScrubCtrl) begin
         if (apb_slice_pstrb[0]) scrub_ctrl_q[0] <= apb_slice_pwdata[0];
         if (apb_slice_pstrb[3:2] != '0) begin
-          scrub_ctrl_q[31:16] <= (apb_slice_pwdata[31:16] < 16'd16) ? 16'd16 :
-                                 apb_slice_pwdata[31:16];
+          scrub_ctrl_q[31:16] <= (scrub_interval_new < 16'd16) ? 16'd16 : scrub_interval_new;
         end
       end
     end

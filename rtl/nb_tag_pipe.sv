@@ -67,6 +67,8 @@ module nb_tag_pipe
   output nb_part_count_t pipe_reg_part_occ  [NB_PARTS],
   input  logic           maint_pipe_flush_active,
   input  nb_part_mask_t  maint_pipe_reclaim_part,
+  input  logic           maint_pipe_recount_start,
+  input  logic           maint_pipe_recount_commit,
   output logic           pipe_maint_valid_p5,
   output nb_maint_p4_t   pipe_maint_p5
 );
@@ -434,6 +436,11 @@ module nb_tag_pipe
   logic         p4_at_limit;
   nb_llc_row_t  p4_llc_after;
   nb_part_mask_t part_over_limit;
+  logic          p4_walk;
+
+  assign p4_walk = (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
+                   ((p4_op_q.maint_kind == NB_MAINT_FLUSH_LLC) ||
+                    (p4_op_q.maint_kind == NB_MAINT_RECLAIM));
 
   nb_part u_part (
     .clk             (clk),
@@ -451,7 +458,12 @@ module nb_tag_pipe
     .p4_part         (p4_rec_q.part),
     .part_at_limit_p4(p4_at_limit),
     .p4_llc_old      (p4_llc_q),
-    .p4_llc_new      (p4_llc_after)
+    .p4_llc_new      (p4_llc_after),
+    .p4_walk         (p4_walk),
+    .p4_walk_way     (p4_op_q.setway_way),
+    .p4_set          (p4_set),
+    .recount_start   (maint_pipe_recount_start),
+    .recount_commit  (maint_pipe_recount_commit)
   );
 
   // A reclaim pass takes its way when the line's partition is being

@@ -92,6 +92,45 @@ task automatic top_part_smoke();
   for (int i = 0; i < Lines; i++) begin
     load_expect(1, address[i], stored[i], $sformatf("line %0d after the walk", i));
   end
+  wait_quiet();
+
+  // A tag double-bit error drops a line without a decrement, and the next
+  // reclaim walk recounts
+  begin
+    logic [63:0] loaded;
+    logic poison;
+    int lines_before;
+    u_l2.l2_set_poison_allowed(1'b1);
+    count_part_lines(Part, 16'hFFFF, lines_before, outside);
+    tb_check(lines_before > 0, "no partition line left for the tag error");
+    for (int i = 0; i < Lines; i++) begin
+      if (llc_way_of(address[i]) >= 0) begin
+        inject_llc_tag_ue(address[i]);
+        l2_load(2, address[i], loaded, poison);
+        break;
+      end
+    end
+    wait_quiet();
+    count_part_lines(Part, 16'hFFFF, lines, outside);
+    tb_check(lines == lines_before - 1, $sformatf("%0d lines after the tag error, %0d before", lines,
+                                            lines_before));
+    reg_read(NB_PART_BASE + 12'(16 * Part + 8), value);
+    tb_check(value == 32'(lines_before), $sformatf("occupancy %0d after a tag error, expected %0d",
+                                             value, lines_before));
+    set_partition(Part, 16'h0001, 16'd1);
+    wait_reclaim();
+    count_part_lines(Part, 16'hFFFF, lines, outside);
+    reg_read(NB_PART_BASE + 12'(16 * Part + 8), value);
+    tb_check(value == 32'(lines), $sformatf("occupancy %0d after the recount, %0d lines", value,
+                                            lines));
+
+    // Clearing the damaged marks
+    reg_write(NB_DAMAGE_CTRL, 32'd1);
+    do reg_read(NB_DAMAGE_STATUS, value); while (value[2]);
+    tb_check(value[1:0] == 2'b00, $sformatf("NB_DAMAGE_STATUS %h after the clear", value));
+    u_l2.l2_set_poison_allowed(1'b0);
+    load_expect(3, llc_line(9, 90), memory_word(llc_line(9, 90)), "miss after the mark clear");
+  end
   u_l2.l2_set_partition(0, '0);
   wait_quiet();
 endtask

@@ -4,6 +4,7 @@ module tb_tag_pipe;
 
   import nb_pkg::*;
   import nb_tag_pkg::*;
+  import nb_maint_pkg::*;
 
   parameter int unsigned LLC_SETS = 256;
 
@@ -64,6 +65,18 @@ module tb_tag_pipe;
   logic                  pipe_lrn_evt_valid_p5;
   nb_lrn_evt_t           pipe_lrn_evt_p5;
 
+  // Partitions open and no maintenance, as after reset
+  nb_way_mask_t          part_mask                 [   NB_PARTS];
+  nb_part_count_t        part_limit                [   NB_PARTS];
+  nb_part_count_t        part_occ                  [   NB_PARTS];
+  logic                  pipe_maint_valid_p5;
+  nb_maint_p4_t          pipe_maint_p5;
+
+  for (genvar part = 0; part < NB_PARTS; part++) begin : g_part
+    assign part_mask[part]  = '1;
+    assign part_limit[part] = '1;
+  end
+
   nb_tag_pipe #(
     .LLC_SETS(LLC_SETS)
   ) dut (
@@ -103,7 +116,16 @@ module tb_tag_pipe;
     .pipe_reg_err_p4          (pipe_reg_err_p4),
     .pipe_reg_err_cnt_p4      (pipe_reg_err_cnt_p4),
     .pipe_lrn_evt_valid_p5    (pipe_lrn_evt_valid_p5),
-    .pipe_lrn_evt_p5          (pipe_lrn_evt_p5)
+    .pipe_lrn_evt_p5          (pipe_lrn_evt_p5),
+    .reg_pipe_part_mask       (part_mask),
+    .reg_pipe_part_limit      (part_limit),
+    .pipe_reg_part_occ        (part_occ),
+    .maint_pipe_flush_active  (1'b0),
+    .maint_pipe_reclaim_part  ('0),
+    .maint_pipe_recount_start (1'b0),
+    .maint_pipe_recount_commit(1'b0),
+    .pipe_maint_valid_p5      (pipe_maint_valid_p5),
+    .pipe_maint_p5            (pipe_maint_p5)
   );
 
   // ---------------------------------------------------------------------------

@@ -67,12 +67,18 @@ the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
 registers for identification, status, errors and caps.
 
+Partitions and maintenance are built as well: 16 partitions with way masks,
+occupancy limits and live occupancy counts that act on victim choice, reclaim
+walks after a mask or limit is narrowed, range clean and clean-invalidate
+(coherent, through the SF), set/way clean and clean-invalidate, the full flush
+under traffic with its flush rule for dirty write-backs, the damaged-mark
+clear, the patrol scrubber, and the maintenance, partition and scrubber
+registers.
+
 Not built yet: learning counters and the verdict sideband (the port is held
 idle), dead-hint bypass decisions beyond what the allocation table does with
-the dead flag, partitions and occupancy, the AXI4 I/O slave and stash
-(its ports are held idle), atomics, maintenance (range, set/way and full
-flush), the damaged-mark clear, the patrol scrubber, `make synth` and
-`make pnr`.
+the dead flag, the AXI4 I/O slave and stash (its ports are held idle),
+atomics, `make synth` and `make pnr`.
 
 ### Measured results
 
