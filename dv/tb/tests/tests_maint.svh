@@ -5,3 +5,4 @@
 `include "top_flush_smoke.svh"
 `include "top_maint_smoke.svh"
 `include "top_scrub_smoke.svh"
+`include "top_flush_traffic.svh"
