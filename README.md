@@ -67,6 +67,13 @@ the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
 registers for identification, status, errors and caps.
 
+Replacement and learning follow the hierarchy-aware policy: dead hints and
+the allocate, send-to-memory or drop decision for write-backs and notices,
+sample sets that run plain SRRIP, per-core class counters that halve every
+128 sample evictions, the dynamic or static power-of-two threshold, the
+64-bit verdict sideband, and the per-class statistics and per-core counters
+on APB.
+
 Partitions and maintenance are built as well: 16 partitions with way masks,
 occupancy limits and live occupancy counts that act on victim choice, reclaim
 walks after a mask or limit is narrowed, range clean and clean-invalidate
@@ -75,9 +82,7 @@ under traffic with its flush rule for dirty write-backs, the damaged-mark
 clear, the patrol scrubber, and the maintenance, partition and scrubber
 registers.
 
-Not built yet: learning counters and the verdict sideband (the port is held
-idle), dead-hint bypass decisions beyond what the allocation table does with
-the dead flag, the AXI4 I/O slave and stash (its ports are held idle),
+Not built yet: the AXI4 I/O slave and stash (its ports are held idle),
 atomics, `make synth` and `make pnr`.
 
 ### Measured results
