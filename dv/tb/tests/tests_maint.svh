@@ -9,3 +9,9 @@
 `include "top_registers.svh"
 `include "top_r12_tag_ue_occupancy.svh"
 `include "top_scrub_errors.svh"
+// Directed tests of the partition and maintenance units
+`include "top_part_smoke.svh"
+`include "top_flush_smoke.svh"
+`include "top_maint_smoke.svh"
+`include "top_scrub_smoke.svh"
+`include "top_flush_traffic.svh"

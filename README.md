@@ -74,10 +74,16 @@ sample sets that run plain SRRIP, per-core class counters that halve every
 64-bit verdict sideband, and the per-class statistics and per-core counters
 on APB.
 
-Not built yet: partitions and occupancy, the AXI4 I/O slave and stash
-(its ports are held idle), atomics, maintenance (range, set/way and full
-flush), the damaged-mark clear, the patrol scrubber, `make synth` and
-`make pnr`.
+Partitions and maintenance are built as well: 16 partitions with way masks,
+occupancy limits and live occupancy counts that act on victim choice, reclaim
+walks after a mask or limit is narrowed, range clean and clean-invalidate
+(coherent, through the SF), set/way clean and clean-invalidate, the full flush
+under traffic with its flush rule for dirty write-backs, the damaged-mark
+clear, the patrol scrubber, and the maintenance, partition and scrubber
+registers.
+
+Not built yet: the AXI4 I/O slave and stash (its ports are held idle),
+atomics, `make synth` and `make pnr`.
 
 ### Measured results
 
