@@ -10,6 +10,7 @@
 module nb_decide
   import nb_pkg::*;
   import nb_tag_pkg::*;
+  import nb_io_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -197,10 +198,69 @@ module nb_decide
                           look.llc_vic_invalid;
   assign data_to_mem = is_data && !data_in_place && !data_alloc;
 
+  // ---------------------------------------------------------------------------
+  // Atomics and I/O line operations. A first pass invalidates every holder
+  // (an I/O read only asks an owner to share) and gathers the old line; the
+  // data pass after the modify step places the new line.
+  // ---------------------------------------------------------------------------
+
+  logic is_amo;
+  logic is_io_write;
+  logic is_io_read;
+  logic amo_reserved;
+  logic amo_error;
+  logic is_rmw;
+  logic sf_excl;
+  logic rmw_full;
+  logic rmw_keep_owner;
+  logic rmw_gather;
+  logic rmw_poison;
+  logic io_read_owner;
+  logic io_read_poison;
+
+  assign is_amo         = (op.op == NB_OP_ATOMIC);
+  assign is_io_write    = (op.op == NB_OP_IO_WRITE);
+  assign is_io_read     = (op.op == NB_OP_IO_READ);
+  assign amo_reserved   = is_amo && nb_amo_reserved(rec.amo_op);
+  assign amo_error      = is_amo && (amo_reserved || nb_amo_misaligned(rec.amo_dword, rec.offset));
+  assign is_rmw         = (is_amo && !amo_error) || is_io_write;
+  assign sf_excl        = look.sf_hit && sf_row[look.sf_way].excl;
+  assign rmw_full       = is_io_write && nb_io_txn_full(rec.txn);
+  assign rmw_keep_owner = is_rmw && sf_excl && !rmw_full;
+  assign rmw_gather     = is_rmw && !sf_excl && !rmw_full;
+  assign rmw_poison     = rmw_gather &&
+                          ((llc_damaged && !look.llc_hit) || (sf_damaged && !look.sf_hit));
+  assign io_read_owner  = is_io_read && sf_excl;
+  assign io_read_poison = is_io_read && !sf_excl &&
+                          ((llc_damaged && !look.llc_hit) || (sf_damaged && !look.sf_hit));
+
+  // Data pass: update in place, allocate (atomics and stashes), or memory
+  logic rmw_data;
+  logic rmw_stash;
+  logic rmw_may_alloc;
+  logic rmw_in_place;
+  logic rmw_alloc;
+  logic rmw_wait;
+  logic rmw_to_mem;
+  logic rmw_victim_out;
+  logic rmw_victim_wait;
+
+  assign rmw_data        = (op.op == NB_OP_DATA_WRITE) &&
+                           ((rec.op == NB_OP_ATOMIC) || (rec.op == NB_OP_IO_WRITE));
+  assign rmw_stash       = (rec.op == NB_OP_IO_WRITE) && rec.stash;
+  assign rmw_may_alloc   = (rec.op == NB_OP_ATOMIC) || rmw_stash;
+  assign rmw_in_place    = rmw_data && look.llc_hit;
+  assign rmw_alloc       = rmw_data && !look.llc_hit && rmw_may_alloc && look.llc_vic_found;
+  assign rmw_wait        = rmw_data && !look.llc_hit && rmw_may_alloc && !look.llc_vic_found &&
+                           look.llc_vic_wait;
+  assign rmw_to_mem      = rmw_data && !rmw_in_place && !rmw_alloc && !rmw_wait;
+  assign rmw_victim_out  = rmw_alloc && !look.llc_vic_invalid && vic_entry.dirty;
+  assign rmw_victim_wait = rmw_victim_out && !op.spare_valid;
+
   logic repass;
   logic act;
 
-  assign repass = read_wait || wb_wait || victim_wait;
+  assign repass = read_wait || wb_wait || victim_wait || rmw_wait || rmw_victim_wait;
   assign act    = valid && !repass;
 
   // ---------------------------------------------------------------------------
@@ -220,6 +280,11 @@ module nb_decide
       new_line.cls   = NB_CLASS_C2;
       new_line.part  = rec.part;
       new_line.rrpv  = RrpvDead;
+    end else if (rmw_data) begin
+      new_line.dirty = 1'b1;
+      new_line.cls   = rmw_stash ? NB_CLASS_C4 : NB_CLASS_C3;
+      new_line.part  = rec.part;
+      new_line.rrpv  = rmw_stash ? '0 : RrpvLive;
     end else begin
       new_line.dirty = rec.dirty;
       new_line.cls   = rec.cls;
@@ -258,8 +323,18 @@ module nb_decide
         if (data_drop_copy) begin
           llc_next[look.llc_way] = '0;
         end
+        if (io_read_owner) begin
+          llc_next[look.llc_way] = '0;
+        end
+        if (rmw_in_place) begin
+          llc_next[look.llc_way].dirty = 1'b1;
+          if (rmw_stash) begin
+            llc_next[look.llc_way].cls  = NB_CLASS_C4;
+            llc_next[look.llc_way].rrpv = '0;
+          end
+        end
       end
-      if (wb_alloc || data_alloc) begin
+      if (wb_alloc || data_alloc || rmw_alloc) begin
         for (int way = 0; way < NB_LLC_WAYS; way++) begin
           llc_next[way].rrpv = look.llc_aged_rrpv[way];
         end
@@ -313,6 +388,10 @@ module nb_decide
         end
       end else if ((ev_apply || is_cleanup) && look.sf_hit) begin
         sf_next[look.sf_way] = sf_entry;
+      end else if (is_rmw && look.sf_hit) begin
+        sf_next[look.sf_way] = '0;
+      end else if (io_read_owner) begin
+        sf_next[look.sf_way].excl = 1'b0;
       end
     end
   end
@@ -332,7 +411,7 @@ module nb_decide
   always_comb begin
     own_llc     = 1'b0;
     own_llc_way = look.llc_way;
-    if (act && (wb_alloc || data_alloc)) begin
+    if (act && (wb_alloc || data_alloc || rmw_alloc)) begin
       own_llc     = 1'b1;
       own_llc_way = look.llc_vic_way;
     end else if (look.llc_hit) begin
@@ -396,6 +475,33 @@ module nb_decide
     end else if (is_data) begin
       upd_plan.bank_write = data_in_place || data_alloc;
       upd_plan.mem_write  = data_to_mem;
+    end else if (amo_error) begin
+      upd_plan.send_rsp     = 1'b1;
+      upd_plan.rsp_op       = NB_RSP_ERROR;
+      upd_plan.log_protocol = amo_reserved;
+    end else if (is_rmw) begin
+      upd_plan.snoop_targets = look.presence;
+      upd_plan.snoop_op      = NB_SNP_INVALIDATE;
+      upd_plan.snoop_owner   = rmw_keep_owner;
+      upd_plan.bank_read     = rmw_gather && look.llc_hit;
+      upd_plan.mem_read      = rmw_gather && !look.llc_hit;
+      upd_plan.force_poison  = rmw_poison;
+      upd_plan.modify        = 1'b1;
+      upd_plan.data_pass     = 1'b1;
+      upd_plan.send_dat      = is_amo;
+      upd_plan.grant         = NB_MESI_I;
+    end else if (is_io_read) begin
+      upd_plan.snoop_targets      = io_read_owner ? look.presence : '0;
+      upd_plan.snoop_op           = NB_SNP_SHARED;
+      upd_plan.snoop_owner        = io_read_owner;
+      upd_plan.mem_write_if_dirty = io_read_owner;
+      upd_plan.bank_read          = !io_read_owner && look.llc_hit;
+      upd_plan.mem_read           = !io_read_owner && !look.llc_hit;
+      upd_plan.force_poison       = io_read_poison;
+      upd_plan.io_read            = 1'b1;
+    end else if (rmw_data) begin
+      upd_plan.bank_write = rmw_in_place || rmw_alloc;
+      upd_plan.mem_write  = rmw_to_mem;
     end
     upd_plan.own_llc = own_llc;
     upd_plan.llc_set = own_llc ? llc_set : '0;
@@ -408,7 +514,7 @@ module nb_decide
   assign upd_valid   = valid && has_tracker;
 
   // The spare WBB becomes the dirty victim's tracker or the back-invalidation
-  assign alloc_valid = act && (victim_out || back_inval);
+  assign alloc_valid = act && (victim_out || rmw_victim_out || back_inval);
   assign spare_free  = valid && op.spare_valid && !alloc_valid;
 
   always_comb begin
@@ -448,9 +554,9 @@ module nb_decide
   logic         in_place_write;
   logic         alloc_write;
 
-  assign llc_read_buf   = act && is_read && upd_plan.bank_read;
-  assign in_place_write = act && (wb_hit || data_in_place);
-  assign alloc_write    = act && (wb_alloc || data_alloc);
+  assign llc_read_buf   = act && (is_read || is_rmw || is_io_read) && upd_plan.bank_read;
+  assign in_place_write = act && (wb_hit || data_in_place || rmw_in_place);
+  assign alloc_write    = act && (wb_alloc || data_alloc || rmw_alloc);
 
   always_comb begin
     req_base      = '0;
@@ -482,7 +588,7 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_WRITE_BUF;
       bank_req[0].way = look.llc_way;
-    end else if (alloc_write && victim_out) begin
+    end else if (alloc_write && (victim_out || rmw_victim_out)) begin
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_READ_BUF;
       bank_req[0].way = look.llc_vic_way;
@@ -575,7 +681,7 @@ module nb_decide
     lrn.alloc     = alloc_write;
     lrn.core      = core;
     lrn.cls       = llc_source ? hit_entry.cls : rec.cls;
-    lrn.alloc_cls = data_alloc ? NB_CLASS_C2 : rec.cls;
+    lrn.alloc_cls = data_alloc ? NB_CLASS_C2 : rmw_alloc ? new_line.cls : rec.cls;
     lrn.sample    = look.sample;
   end
 

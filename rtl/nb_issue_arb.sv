@@ -1,8 +1,8 @@
 // P0 issue arbiter
 //
 // One operation issues per cycle into the tag pipeline. Tracker passes go
-// first, round robin over tracker IDs, then core requests round robin over
-// cores. A candidate is ready only when its bank's tag port is free in the
+// first, round robin over tracker IDs, then the I/O port's line operation,
+// then core requests round robin over cores. A candidate is ready only when its bank's tag port is free in the
 // next cycle and the credits it may need are held (two bank-queue slots for
 // every pass, one egress line for a read), so a busy bank never blocks the
 // others. Every input is a flop of its source unit, which keeps P0 to a pick
@@ -10,6 +10,7 @@
 
 module nb_issue_arb
   import nb_pkg::*;
+  import nb_io_pkg::*;
 #(
   parameter int unsigned EGR_LINES = 4,
   parameter int unsigned BQ_DEPTH  = 8
@@ -24,6 +25,12 @@ module nb_issue_arb
   input  nb_req_msg_t ing_arb_req_msg  [NB_CORES],
   output logic        arb_ing_issue_p0,
   output nb_core_t    arb_ing_issue_core_p0,
+
+  // I/O line operations
+  input  logic        io_arb_valid,
+  input  nb_io_op_t   io_arb_op,
+  output logic        arb_io_issue_p0,
+  output nb_trk_t     arb_io_mshr_p0,
 
   // Tracker passes and allocation
   input  logic         trk_arb_pass_req [NB_TRACKERS],
@@ -197,11 +204,21 @@ module nb_issue_arb
   end
 
   // ---------------------------------------------------------------------------
+  // I/O candidate, from the shared MSHRs like a core that already holds one
+  // ---------------------------------------------------------------------------
+
+  logic io_ready;
+
+  assign io_ready = io_arb_valid && bank_open[nb_bank_of(io_arb_op.line)] &&
+                    trk_arb_spare_avail && (trk_arb_mshr_free_cnt != '0) && mshr_shared_free;
+
+  // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
 
   logic            issue_trk;
   logic            issue_core;
+  logic            issue_io;
   nb_req_msg_t     core_msg;
   nb_pipe_opcode_e issue_op;
   nb_line_addr_t   issue_line;
@@ -209,24 +226,35 @@ module nb_issue_arb
   logic            issue_spare;
 
   assign issue_trk  = pipe_all_init_done && trk_any;
-  assign issue_core = pipe_all_init_done && !trk_any && core_any;
+  assign issue_io   = pipe_all_init_done && !trk_any && io_ready;
+  assign issue_core = pipe_all_init_done && !trk_any && !io_ready && core_any;
   assign core_msg   = ing_arb_req_msg[core_pick];
 
-  assign issue_op    = issue_trk ? trk_arb_pass[trk_pick].op : req_to_pipe_op(core_msg.op);
-  assign issue_line  = issue_trk ? trk_arb_pass[trk_pick].line :
-                                   core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-  assign issue_bank  = nb_bank_of(issue_line);
-  assign issue_spare = (issue_trk || issue_core) && op_needs_spare(issue_op);
+  always_comb begin
+    if (issue_trk) begin
+      issue_op   = trk_arb_pass[trk_pick].op;
+      issue_line = trk_arb_pass[trk_pick].line;
+    end else if (issue_io) begin
+      issue_op   = io_arb_op.op;
+      issue_line = io_arb_op.line;
+    end else begin
+      issue_op   = req_to_pipe_op(core_msg.op);
+      issue_line = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+    end
+  end
 
-  assign arb_pipe_valid_p0 = issue_trk || issue_core;
+  assign issue_bank  = nb_bank_of(issue_line);
+  assign issue_spare = (issue_trk || issue_io || issue_core) && op_needs_spare(issue_op);
+
+  assign arb_pipe_valid_p0 = issue_trk || issue_io || issue_core;
 
   always_comb begin
     arb_pipe_op_p0             = '0;
     arb_pipe_op_p0.op          = issue_op;
-    arb_pipe_op_p0.src         = issue_trk ? NB_SRC_TRACKER : NB_SRC_CORE;
+    arb_pipe_op_p0.src         = issue_trk ? NB_SRC_TRACKER : issue_io ? NB_SRC_IO : NB_SRC_CORE;
     arb_pipe_op_p0.repass      = issue_trk && trk_arb_pass[trk_pick].in_cam;
     arb_pipe_op_p0.trk         = issue_trk ? trk_pick : nb_trk_t'(mshr_pick);
-    arb_pipe_op_p0.core        = issue_trk ? '0 : core_pick;
+    arb_pipe_op_p0.core        = issue_core ? core_pick : '0;
     arb_pipe_op_p0.line        = issue_line;
     arb_pipe_op_p0.spare_valid = issue_spare;
     arb_pipe_op_p0.spare_wbb   = trk_arb_spare_id;
@@ -238,7 +266,10 @@ module nb_issue_arb
   assign arb_ing_issue_p0      = issue_core;
   assign arb_ing_issue_core_p0 = core_pick;
 
-  assign arb_trk_alloc_p0    = issue_core;
+  assign arb_io_issue_p0 = issue_io;
+  assign arb_io_mshr_p0  = nb_trk_t'(mshr_pick);
+
+  assign arb_trk_alloc_p0    = issue_core || issue_io;
   assign arb_trk_alloc_id_p0 = nb_trk_t'(mshr_pick);
   always_comb begin
     arb_trk_alloc_rec_p0             = '0;
@@ -253,6 +284,19 @@ module nb_issue_arb
     arb_trk_alloc_rec_p0.amo_dword   = core_msg.amo_dword;
     arb_trk_alloc_rec_p0.amo_operand = core_msg.amo_operand;
     arb_trk_alloc_rec_p0.amo_compare = core_msg.amo_compare;
+    // A reserved REQ op is answered like a reserved atomic operation
+    if (core_msg.op > NB_REQ_ATOMIC) begin
+      arb_trk_alloc_rec_p0.amo_op = nb_amo_op_e'(3'd7);
+    end
+    if (issue_io) begin
+      arb_trk_alloc_rec_p0       = '0;
+      arb_trk_alloc_rec_p0.op    = io_arb_op.op;
+      arb_trk_alloc_rec_p0.src   = NB_SRC_IO;
+      arb_trk_alloc_rec_p0.txn   = nb_io_txn(io_arb_op.full, io_arb_op.slot);
+      arb_trk_alloc_rec_p0.line  = io_arb_op.line;
+      arb_trk_alloc_rec_p0.part  = io_arb_op.part;
+      arb_trk_alloc_rec_p0.stash = io_arb_op.stash;
+    end
   end
 
   assign arb_trk_spare_take_p0 = issue_spare;

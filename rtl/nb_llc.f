@@ -1,4 +1,5 @@
 rtl/nb_pkg.sv
+rtl/nb_io_pkg.sv
 rtl/asap7/fakeram7_256x256.sv
 rtl/asap7/fakeram7_256x32.sv
 rtl/asap7/fakeram7_64x256.sv
@@ -44,6 +45,14 @@ rtl/nb_mem_wr.sv
 rtl/nb_mem_port.sv
 rtl/nb_egress.sv
 rtl/nb_ingress.sv
+rtl/nb_amo_alu.sv
+rtl/nb_amo_modify.sv
+rtl/nb_io_wr.sv
+rtl/nb_io_rd.sv
+rtl/nb_io_issue.sv
+rtl/nb_io_slots.sv
+rtl/nb_io_err.sv
+rtl/nb_io_port.sv
 rtl/nb_issue_arb.sv
 rtl/nb_regs.sv
 rtl/nb_llc_slice.sv

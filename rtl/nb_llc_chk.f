@@ -8,3 +8,5 @@ rtl/chk/nb_mem_fifo_chk.sv
 rtl/chk/nb_mem_port_chk.sv
 rtl/chk/nb_tag_pipe_chk.sv
 rtl/chk/nb_trackers_chk.sv
+rtl/chk/nb_amo_modify_chk.sv
+rtl/chk/nb_io_port_chk.sv

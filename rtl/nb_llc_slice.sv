@@ -4,6 +4,7 @@ module nb_llc_slice
   import nb_pkg::*;
   import nb_ecc_pkg::*;
   import nb_tag_pkg::*;
+  import nb_io_pkg::*;
 #(
   parameter int unsigned LLC_SETS = NB_LLC_SETS_FULL
 ) (
@@ -294,6 +295,47 @@ module nb_llc_slice
   logic [5:0]  reg_mem_rd_cap;
   logic [5:0]  reg_mem_wr_cap;
 
+  // I/O port and modify step
+  logic            io_arb_valid;
+  nb_io_op_t       io_arb_op;
+  logic            arb_io_issue_p0;
+  nb_trk_t         arb_io_mshr_p0;
+  nb_io_mshr_vec_t trk_mod_want;
+  nb_mod_req_t     trk_mod_payload[NB_MSHRS];
+  nb_io_mshr_vec_t mod_trk_load;
+  logic            mod_trk_done_valid;
+  nb_trk_t         mod_trk_done_id;
+  nb_io_mshr_vec_t trk_io_ready;
+  nb_io_mshr_vec_t trk_io_poison;
+  nb_io_mshr_vec_t io_trk_done;
+  nb_io_mshr_vec_t trk_io_retire;
+  nb_line_addr_t   trk_io_line    [NB_MSHRS];
+  logic            alu_lb_rd_valid;
+  logic            lb_alu_rd_ready;
+  nb_lb_rd_t       alu_lb_rd;
+  logic            lb_alu_rdata_valid;
+  nb_lb_rdata_t    lb_alu_rdata;
+  logic            alu_lb_wr_valid;
+  logic            lb_alu_wr_ready;
+  nb_lb_wr_t       alu_lb_wr;
+  logic            io_lb_rd_valid;
+  logic            lb_io_rd_ready;
+  nb_lb_rd_t       io_lb_rd;
+  logic            lb_io_rdata_valid;
+  nb_lb_rdata_t    lb_io_rdata;
+  logic            lb_io_wr_ready;
+  logic            mod_io_rd_valid;
+  nb_io_slot_t     mod_io_rd_slot;
+  nb_io_wline_t    io_mod_rd_line;
+  logic            amo_lb_rd_valid;
+  logic            lb_amo_rd_ready;
+  nb_lb_rd_t       amo_lb_rd;
+  logic            lb_amo_rdata_valid;
+  nb_lb_rdata_t    lb_amo_rdata;
+  logic            io_reg_err_valid;
+  nb_err_evt_t     io_reg_err;
+  logic [5:0]      reg_io_cap;
+
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
@@ -367,6 +409,10 @@ module nb_llc_slice
     .ing_arb_req_msg          (ing_arb_req_msg),
     .arb_ing_issue_p0         (arb_ing_issue_p0),
     .arb_ing_issue_core_p0    (arb_ing_issue_core_p0),
+    .io_arb_valid             (io_arb_valid),
+    .io_arb_op                (io_arb_op),
+    .arb_io_issue_p0          (arb_io_issue_p0),
+    .arb_io_mshr_p0           (arb_io_mshr_p0),
     .trk_arb_pass_req         (trk_arb_pass_req),
     .trk_arb_pass             (trk_arb_pass),
     .arb_trk_pass_grant_p0    (arb_trk_pass_grant_p0),
@@ -425,8 +471,8 @@ module nb_llc_slice
     .mem_reg_err          (mem_reg_err),
     .trk_reg_err_valid    (trk_reg_err_valid),
     .trk_reg_err          (trk_reg_err),
-    .ing_reg_err_valid    (ing_reg_err_valid),
-    .ing_reg_err          (ing_reg_err),
+    .ing_reg_err_valid    (ing_reg_err_valid || io_reg_err_valid),
+    .ing_reg_err          (ing_reg_err_valid ? ing_reg_err : io_reg_err),
     .reg_mem_rd_cap       (reg_mem_rd_cap),
     .reg_mem_wr_cap       (reg_mem_wr_cap)
   );
@@ -565,7 +611,17 @@ module nb_llc_slice
     .l2_slice_snp_ready        (l2_slice_snp_ready),
     .slice_l2_snp_msg          (slice_l2_snp_msg),
     .trk_reg_err_valid         (trk_reg_err_valid),
-    .trk_reg_err               (trk_reg_err)
+    .trk_reg_err               (trk_reg_err),
+    .trk_mod_want              (trk_mod_want),
+    .trk_mod_payload           (trk_mod_payload),
+    .mod_trk_load              (mod_trk_load),
+    .mod_trk_done_valid        (mod_trk_done_valid),
+    .mod_trk_done_id           (mod_trk_done_id),
+    .trk_io_ready              (trk_io_ready),
+    .trk_io_poison             (trk_io_poison),
+    .io_trk_done               (io_trk_done),
+    .trk_io_retire             (trk_io_retire),
+    .trk_io_line               (trk_io_line)
   );
 
   // ---------------------------------------------------------------------------
@@ -599,16 +655,8 @@ module nb_llc_slice
     .dat_reg_err_ue_words (dat_reg_err_ue_words)
   );
 
-  // The ALU and the I/O port are not built, so their buffer ports are idle
-  logic         lb_alu_wr_ready;
-  logic         lb_io_wr_ready;
-  logic         lb_alu_rd_ready;
-  logic         lb_alu_rdata_valid;
-  nb_lb_rdata_t lb_alu_rdata;
-  logic         lb_io_rd_ready;
-  logic         lb_io_rdata_valid;
-  nb_lb_rdata_t lb_io_rdata;
-
+  // I/O write data reaches the line buffer only through the modify step, so
+  // the port's own write input stays idle
   nb_line_buf u_line_buf (
     .clk               (clk),
     .rst_n             (rst_sync_n),
@@ -621,9 +669,9 @@ module nb_llc_slice
     .mem_lb_wr_valid   (mem_lb_wr_valid),
     .lb_mem_wr_ready   (lb_mem_wr_ready),
     .mem_lb_wr         (mem_lb_wr),
-    .alu_lb_wr_valid   (1'b0),
+    .alu_lb_wr_valid   (alu_lb_wr_valid),
     .lb_alu_wr_ready   (lb_alu_wr_ready),
-    .alu_lb_wr         ('0),
+    .alu_lb_wr         (alu_lb_wr),
     .io_lb_wr_valid    (1'b0),
     .lb_io_wr_ready    (lb_io_wr_ready),
     .io_lb_wr          ('0),
@@ -636,11 +684,11 @@ module nb_llc_slice
     .lb_trk_copy_ready (lb_trk_copy_ready),
     .trk_lb_copy_src   (trk_lb_copy_src),
     .trk_lb_copy_dst   (trk_lb_copy_dst),
-    .egr_lb_rd_valid   (egr_lb_rd_valid),
-    .lb_egr_rd_ready   (lb_egr_rd_ready),
-    .egr_lb_rd         (egr_lb_rd),
-    .lb_egr_rdata_valid(lb_egr_rdata_valid),
-    .lb_egr_rdata      (lb_egr_rdata),
+    .egr_lb_rd_valid   (amo_lb_rd_valid),
+    .lb_egr_rd_ready   (lb_amo_rd_ready),
+    .egr_lb_rd         (amo_lb_rd),
+    .lb_egr_rdata_valid(lb_amo_rdata_valid),
+    .lb_egr_rdata      (lb_amo_rdata),
     .mem_lb_rd_valid   (mem_lb_rd_valid),
     .lb_mem_rd_ready   (lb_mem_rd_ready),
     .mem_lb_rd         (mem_lb_rd),
@@ -651,16 +699,121 @@ module nb_llc_slice
     .dat_lb_rd         (dat_lb_rd),
     .lb_dat_rdata_valid(lb_dat_rdata_valid),
     .lb_dat_rdata      (lb_dat_rdata),
-    .alu_lb_rd_valid   (1'b0),
+    .alu_lb_rd_valid   (alu_lb_rd_valid),
     .lb_alu_rd_ready   (lb_alu_rd_ready),
-    .alu_lb_rd         ('0),
+    .alu_lb_rd         (alu_lb_rd),
     .lb_alu_rdata_valid(lb_alu_rdata_valid),
     .lb_alu_rdata      (lb_alu_rdata),
-    .io_lb_rd_valid    (1'b0),
+    .io_lb_rd_valid    (io_lb_rd_valid),
     .lb_io_rd_ready    (lb_io_rd_ready),
-    .io_lb_rd          ('0),
+    .io_lb_rd          (io_lb_rd),
     .lb_io_rdata_valid (lb_io_rdata_valid),
     .lb_io_rdata       (lb_io_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Modify step of atomics and I/O writes
+  // ---------------------------------------------------------------------------
+
+  nb_amo_modify u_modify (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .trk_mod_want      (trk_mod_want),
+    .trk_mod_payload   (trk_mod_payload),
+    .mod_trk_load      (mod_trk_load),
+    .mod_trk_done_valid(mod_trk_done_valid),
+    .mod_trk_done_id   (mod_trk_done_id),
+    .alu_lb_rd_valid   (alu_lb_rd_valid),
+    .lb_alu_rd_ready   (lb_alu_rd_ready),
+    .alu_lb_rd         (alu_lb_rd),
+    .lb_alu_rdata_valid(lb_alu_rdata_valid),
+    .lb_alu_rdata      (lb_alu_rdata),
+    .alu_lb_wr_valid   (alu_lb_wr_valid),
+    .lb_alu_wr_ready   (lb_alu_wr_ready),
+    .alu_lb_wr         (alu_lb_wr),
+    .mod_io_rd_valid   (mod_io_rd_valid),
+    .mod_io_rd_slot    (mod_io_rd_slot),
+    .io_mod_rd_line    (io_mod_rd_line),
+    .egr_lb_rd_valid   (egr_lb_rd_valid),
+    .lb_egr_rd_ready   (lb_egr_rd_ready),
+    .egr_lb_rd         (egr_lb_rd),
+    .lb_egr_rdata_valid(lb_egr_rdata_valid),
+    .lb_egr_rdata      (lb_egr_rdata),
+    .amo_lb_rd_valid   (amo_lb_rd_valid),
+    .lb_amo_rd_ready   (lb_amo_rd_ready),
+    .amo_lb_rd         (amo_lb_rd),
+    .lb_amo_rdata_valid(lb_amo_rdata_valid),
+    .lb_amo_rdata      (lb_amo_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // I/O port
+  // ---------------------------------------------------------------------------
+
+  // NB_MSHR_CAPS.IO_CAP at its reset value until the register block exports it
+  assign reg_io_cap = 6'd8;
+
+  nb_io_port u_io (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .pipe_all_init_done   (pipe_all_init_done),
+    .reg_io_cap           (reg_io_cap),
+    .io_slice_awvalid     (io_slice_awvalid),
+    .slice_io_awready     (slice_io_awready),
+    .io_slice_awid        (io_slice_awid),
+    .io_slice_awaddr      (io_slice_awaddr),
+    .io_slice_awlen       (io_slice_awlen),
+    .io_slice_awsize      (io_slice_awsize),
+    .io_slice_awburst     (io_slice_awburst),
+    .io_slice_awuser      (io_slice_awuser),
+    .io_slice_wvalid      (io_slice_wvalid),
+    .slice_io_wready      (slice_io_wready),
+    .io_slice_wdata       (io_slice_wdata),
+    .io_slice_wstrb       (io_slice_wstrb),
+    .io_slice_wlast       (io_slice_wlast),
+    .slice_io_bvalid      (slice_io_bvalid),
+    .io_slice_bready      (io_slice_bready),
+    .slice_io_bid         (slice_io_bid),
+    .slice_io_bresp       (slice_io_bresp),
+    .io_slice_arvalid     (io_slice_arvalid),
+    .slice_io_arready     (slice_io_arready),
+    .io_slice_arid        (io_slice_arid),
+    .io_slice_araddr      (io_slice_araddr),
+    .io_slice_arlen       (io_slice_arlen),
+    .io_slice_arsize      (io_slice_arsize),
+    .io_slice_arburst     (io_slice_arburst),
+    .slice_io_rvalid      (slice_io_rvalid),
+    .io_slice_rready      (io_slice_rready),
+    .slice_io_rid         (slice_io_rid),
+    .slice_io_rdata       (slice_io_rdata),
+    .slice_io_rresp       (slice_io_rresp),
+    .slice_io_rlast       (slice_io_rlast),
+    .slice_io_ruser       (slice_io_ruser),
+    .io_arb_valid         (io_arb_valid),
+    .io_arb_op            (io_arb_op),
+    .arb_io_issue_p0      (arb_io_issue_p0),
+    .arb_io_mshr_p0       (arb_io_mshr_p0),
+    .pipe_all_p1_valid    (pipe_all_p1_valid),
+    .pipe_all_p1_result   (pipe_all_p1_result),
+    .pipe_trk_upd_valid_p4(pipe_trk_upd_valid_p4),
+    .pipe_trk_upd_id_p4   (pipe_trk_upd_id_p4),
+    .pipe_trk_upd_plan_p4 (pipe_trk_upd_plan_p4),
+    .trk_io_ready         (trk_io_ready),
+    .trk_io_poison        (trk_io_poison),
+    .io_trk_done          (io_trk_done),
+    .trk_io_retire        (trk_io_retire),
+    .trk_io_line          (trk_io_line),
+    .io_lb_rd_valid       (io_lb_rd_valid),
+    .lb_io_rd_ready       (lb_io_rd_ready),
+    .io_lb_rd             (io_lb_rd),
+    .lb_io_rdata_valid    (lb_io_rdata_valid),
+    .lb_io_rdata          (lb_io_rdata),
+    .mod_io_rd_valid      (mod_io_rd_valid),
+    .mod_io_rd_slot       (mod_io_rd_slot),
+    .io_mod_rd_line       (io_mod_rd_line),
+    .reg_err_busy         (ing_reg_err_valid),
+    .io_reg_err_valid     (io_reg_err_valid),
+    .io_reg_err           (io_reg_err)
   );
 
   // ---------------------------------------------------------------------------
@@ -767,17 +920,5 @@ module nb_llc_slice
   assign slice_l2_verdict_valid = 1'b0;
   assign slice_l2_verdict       = '0;
 
-  assign slice_io_awready = 1'b0;
-  assign slice_io_wready  = 1'b0;
-  assign slice_io_bvalid  = 1'b0;
-  assign slice_io_bid     = '0;
-  assign slice_io_bresp   = '0;
-  assign slice_io_arready = 1'b0;
-  assign slice_io_rvalid  = 1'b0;
-  assign slice_io_rid     = '0;
-  assign slice_io_rdata   = '0;
-  assign slice_io_rresp   = '0;
-  assign slice_io_rlast   = 1'b0;
-  assign slice_io_ruser   = 1'b0;
 
 endmodule

@@ -331,6 +331,11 @@ package nb_pkg;
     logic          own_sf;
     nb_sf_set_t    sf_set;
     nb_sf_way_t    sf_way;
+    // Atomics and I/O: modify the gathered line, hold it for the I/O port,
+    // log a reserved atomic operation
+    logic          modify;
+    logic          io_read;
+    logic          log_protocol;
   } nb_trk_plan_t;
 
   // A tracker asking for a pass: first pass of a write-back buffer, wake-up,

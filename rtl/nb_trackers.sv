@@ -9,6 +9,7 @@
 module nb_trackers
   import nb_pkg::*;
   import nb_trk_pkg::*;
+  import nb_io_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -108,7 +109,21 @@ module nb_trackers
 
     // Registers
     output logic        trk_reg_err_valid,
-    output nb_err_evt_t trk_reg_err
+    output nb_err_evt_t trk_reg_err,
+
+    // Modify step
+    output nb_mshr_vec_t trk_mod_want,
+    output nb_mod_req_t  trk_mod_payload   [NB_MSHRS],
+    input  nb_mshr_vec_t mod_trk_load,
+    input  logic         mod_trk_done_valid,
+    input  nb_trk_t      mod_trk_done_id,
+
+    // I/O port
+    output nb_mshr_vec_t trk_io_ready,
+    output nb_mshr_vec_t trk_io_poison,
+    input  nb_mshr_vec_t  io_trk_done,
+    output nb_mshr_vec_t  trk_io_retire,
+    output nb_line_addr_t trk_io_line    [NB_MSHRS]
 );
 
 
@@ -182,6 +197,11 @@ module nb_trackers
   nb_trk_vec_t     ev_rsp_load;
   nb_trk_vec_t     ev_wr_load;
   nb_trk_t         rsp_id;
+  nb_trk_vec_t     want_mod;
+  nb_trk_vec_t     io_ready;
+  nb_trk_vec_t     ev_mod_load;
+  nb_trk_vec_t     ev_mod_done;
+  nb_trk_vec_t     ev_io_done;
 
   // ---------------------------------------------------------------------
   // P0 to P1: which tracker and spare the issued operation holds
@@ -559,6 +579,9 @@ module nb_trackers
       .wr_load      (ev_wr_load),
       .wr_done      (ev_wr_done),
       .bank_wr_done (ev_bank_wr_done),
+      .mod_load     (ev_mod_load),
+      .mod_done     (ev_mod_done),
+      .io_done      (ev_io_done),
       .busy         (busy),
       .spare        (spare),
       .in_pipe      (in_pipe),
@@ -587,6 +610,8 @@ module nb_trackers
       .want_dat     (want_dat),
       .want_rsp     (want_rsp),
       .want_wr      (want_wr),
+      .want_mod     (want_mod),
+      .io_ready     (io_ready),
       .copy_src     (copy_src),
       .dat_hdr      (dat_hdr),
       .dat_poison   (dat_poison),
@@ -602,6 +627,35 @@ module nb_trackers
       trk_arb_pass[t].in_cam = in_cam[t];
       trk_pipe_own[t]        = own[t];
     end
+  end
+
+  // ---------------------------------------------------------------------
+  // Modify step and I/O port
+
+  assign ev_mod_load = nb_trk_vec_t'(mod_trk_load);
+  assign ev_mod_done = nb_trk_decode(mod_trk_done_valid, mod_trk_done_id);
+  assign ev_io_done  = nb_trk_vec_t'(io_trk_done);
+
+  always_comb begin
+    for (int m = 0; m < NB_MSHRS; m++) begin
+      trk_mod_payload[m].kind         = (rec[m].op == NB_OP_IO_WRITE) ? NB_MOD_MERGE : NB_MOD_ATOMIC;
+      trk_mod_payload[m].force_poison = dat_poison[m];
+      trk_mod_payload[m].offset       = rec[m].offset;
+      trk_mod_payload[m].amo_op       = rec[m].amo_op;
+      trk_mod_payload[m].amo_dword    = rec[m].amo_dword;
+      trk_mod_payload[m].amo_operand  = rec[m].amo_operand;
+      trk_mod_payload[m].amo_compare  = rec[m].amo_compare;
+      trk_mod_payload[m].slot         = nb_io_txn_slot(rec[m].txn);
+    end
+  end
+
+  assign trk_mod_want  = want_mod[NB_MSHRS-1:0];
+  assign trk_io_ready  = io_ready[NB_MSHRS-1:0];
+  assign trk_io_poison = dat_poison[NB_MSHRS-1:0];
+  assign trk_io_retire = retire[NB_MSHRS-1:0];
+
+  always_comb begin
+    for (int m = 0; m < NB_MSHRS; m++) trk_io_line[m] = line[m];
   end
 
   // ---------------------------------------------------------------------

@@ -68,6 +68,11 @@ module nb_trk_table
     input nb_trk_vec_t wr_done,
     input nb_trk_vec_t bank_wr_done,
 
+    // Modify step and I/O port
+    input nb_trk_vec_t mod_load,
+    input nb_trk_vec_t mod_done,
+    input nb_trk_vec_t io_done,
+
     // State seen by the tracker file
     output nb_trk_vec_t     busy,
     output nb_trk_vec_t     spare,
@@ -97,6 +102,8 @@ module nb_trk_table
     output nb_trk_vec_t     want_dat,
     output nb_trk_vec_t     want_rsp,
     output nb_trk_vec_t     want_wr,
+    output nb_trk_vec_t     want_mod,
+    output nb_trk_vec_t     io_ready,
     output nb_trk_t         copy_src   [NB_TRACKERS],
     output nb_dat_hdr_t     dat_hdr    [NB_TRACKERS],
     output nb_trk_vec_t     dat_poison,
@@ -150,6 +157,9 @@ module nb_trk_table
   nb_trk_vec_t     dpass_cond_q;
   nb_trk_vec_t     cleanup_q;
   nb_trk_vec_t     dirty_q;
+  nb_trk_vec_t     mod_need_q;
+  nb_trk_vec_t     mod_issued_q;
+  nb_trk_vec_t     io_need_q;
 
   // Fields per tracker
   nb_trk_t         succ_q         [NB_TRACKERS];
@@ -182,6 +192,7 @@ module nb_trk_table
   nb_trk_vec_t     answer_cleanup;
   nb_trk_vec_t     ing_notice;
   nb_trk_vec_t     upgrade_grant;
+  nb_trk_vec_t     gathered;
 
   // A plan field as a vector over the two P4 ports
   function automatic nb_trk_vec_t plan_vec(logic upd_field, logic alloc_field);
@@ -208,6 +219,8 @@ module nb_trk_table
   nb_trk_vec_t new_snoop_owner;
   nb_trk_vec_t new_wait_compack;
   nb_trk_vec_t new_snoop_inv;
+  nb_trk_vec_t new_modify;
+  nb_trk_vec_t new_io_read;
 
   assign new_repass = plan_vec(upd_plan.repass, p4_plan.repass);
   assign new_snoop_owner = plan_vec(upd_plan.snoop_owner, p4_plan.snoop_owner);
@@ -227,6 +240,8 @@ module nb_trk_table
   assign new_bank_write = plan_vec(upd_plan.bank_write, p4_plan.bank_write);
   assign new_data_pass = plan_vec(upd_plan.data_pass, p4_plan.data_pass);
   assign new_data_pass_cond = plan_vec(upd_plan.data_pass_if_dirty, p4_plan.data_pass_if_dirty);
+  assign new_modify = plan_vec(upd_plan.modify, p4_plan.modify);
+  assign new_io_read = plan_vec(upd_plan.io_read, p4_plan.io_read);
   assign new_snoop_inv = plan_vec(
       upd_plan.snoop_op == NB_SNP_INVALIDATE, p4_plan.snoop_op == NB_SNP_INVALIDATE
   );
@@ -246,12 +261,14 @@ module nb_trk_table
 
   // Progress
   assign snoops_done = ~snp_busy & ~snp_any;
-  assign data_ready = snoops_done & ~rd_need_q & ~bank_rd_q & ~copy_need_q;
+  // An atomic or I/O write has its data only once the modify step is done
+  assign gathered = snoops_done & ~rd_need_q & ~bank_rd_q & ~copy_need_q;
+  assign data_ready = gathered & ~mod_need_q;
   assign wr_pend = wr_need_q | (wr_cond_q & dirty_q);
   assign dpass_pend = dpass_need_q | (dpass_cond_q & dirty_q);
   assign work_done   = ~in_pipe_q & ~pass_req_q & ~waiting_q & ~retry_q & ~data_wait_q &
                        data_ready & ~dat_need_q & ~rsp_need_q & ~ack_need_q & ~wr_pend &
-                       ~bank_wr_q;
+                       ~bank_wr_q & ~io_need_q;
 
   // A cleanup or data pass goes last, once everything else is done, because
   // its plan replaces the current one.
@@ -285,6 +302,8 @@ module nb_trk_table
   assign want_dat = Mshr & live & dat_need_q & ~dat_issued_q & data_ready;
   assign want_rsp = live & rsp_need_q & ~rsp_issued_q & data_ready;
   assign want_wr = live & wr_pend & ~wr_issued_q & data_ready;
+  assign want_mod = Mshr & live & mod_need_q & ~mod_issued_q & gathered;
+  assign io_ready = Mshr & live & io_need_q & data_ready;
   assign ack_expect = live & ack_need_q & (dat_by_hit_q | dat_issued_q |
                                            (rsp_issued_q & upgrade_grant));
 
@@ -337,6 +356,9 @@ module nb_trk_table
       dpass_cond_q  <= '0;
       cleanup_q     <= '0;
       dirty_q       <= '0;
+      mod_need_q    <= '0;
+      mod_issued_q  <= '0;
+      io_need_q     <= '0;
     end else begin
       // Passes and chain position; a free or freshly taken tracker starts
       // with every flag clear
@@ -389,6 +411,11 @@ module nb_trk_table
       dpass_cond_q <= ((dpass_cond_q & ~dpass_go) | new_data_pass_cond) & ~clear;
       cleanup_q <= ((cleanup_q & ~cleanup_go) | answer_cleanup) & ~clear;
       dirty_q <= (dirty_q | answer_dirty) & ~clear;
+
+      // Modify step and I/O port hold
+      mod_need_q <= ((mod_need_q & ~mod_done & ~plan_load) | (Mshr & new_modify)) & ~clear;
+      mod_issued_q <= ((mod_issued_q | mod_load) & ~mod_done & ~plan_load) & ~clear;
+      io_need_q <= ((io_need_q & ~io_done & ~plan_load) | (Mshr & new_io_read)) & ~clear;
     end
   end
 

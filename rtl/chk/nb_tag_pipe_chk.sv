@@ -97,9 +97,11 @@ module nb_tag_pipe_chk
   function automatic logic op_supported(nb_pipe_op_t op, nb_trk_rec_t rec);
     case (op.op)
       NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE, NB_OP_WRITE_BACK,
-      NB_OP_EVICT_NOTICE, NB_OP_CLEANUP:
+      NB_OP_EVICT_NOTICE, NB_OP_CLEANUP, NB_OP_ATOMIC, NB_OP_IO_WRITE, NB_OP_IO_READ:
       return 1'b1;
-      NB_OP_DATA_WRITE: return rec.op == NB_OP_DATA_WRITE;
+      NB_OP_DATA_WRITE:
+      return (rec.op == NB_OP_DATA_WRITE) || (rec.op == NB_OP_ATOMIC) ||
+             (rec.op == NB_OP_IO_WRITE);
       default: return 1'b0;
     endcase
   endfunction
@@ -174,7 +176,7 @@ module nb_tag_pipe_chk
       p4_op_q.line, LLC_SETS
   )) && (pipe_trk_upd_plan_p4.sf_way < nb_sf_way_t'(NB_SF_WAYS)));
 
-  // Atomics, I/O, maintenance and scrub passes have no decision table here
+  // Maintenance and scrub passes have no decision table here
   assert property (@(posedge clk) disable iff (!rst_n) p4_valid_q |-> op_supported(
       p4_op_q, p4_rec_q
   ))

@@ -1,1 +1,3 @@
 // Top-level tests: partitions, I/O port and stash
+
+`include "top_io_smoke.svh"

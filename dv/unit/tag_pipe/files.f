@@ -1,4 +1,5 @@
 rtl/nb_pkg.sv
+rtl/nb_io_pkg.sv
 rtl/nb_ram_sp.sv
 rtl/nb_tag_pkg.sv
 rtl/nb_entry_ecc.sv

@@ -1,4 +1,5 @@
 rtl/nb_pkg.sv
+rtl/nb_io_pkg.sv
 rtl/nb_trk_pkg.sv
 rtl/nb_trk_prefix_or.sv
 rtl/nb_trk_find_first.sv
