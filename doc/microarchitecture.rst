@@ -42,6 +42,8 @@ Instance                Module              Job
 ``u_mem_port``          nb_mem_port         AXI4 master, write-pending table, caps
 ``u_egress``            nb_egress           DAT and RSP channels
 ``u_regs``              nb_regs             APB registers, error log, interrupt
+``u_modify``            nb_amo_modify       modify step of atomics and I/O writes, atomic ALU
+``u_io``                nb_io_port          AXI4 I/O slave, burst split, I/O line operations
 ======================  ==================  =================================================
 
 Inside ``u_tag_pipe`` each bank is ``g_bank[b]`` with its rows in
@@ -171,6 +173,10 @@ Field                    What the tracker does
 ``data_pass``            when snoops and data are complete, ask for a ``NB_OP_DATA_WRITE`` pass
 ``data_pass_if_dirty``   the same, only when the snoop data came dirty, else retire
 ``own_llc``, ``own_sf``  the ways this tracker owns until it retires
+``modify``               once snoops and data are in, run the modify step on the buffer; DAT,
+                         memory writes and the data pass wait for it
+``io_read``              once data is complete, hold the buffer until the I/O port has read it
+``log_protocol``         the pass found a reserved atomic operation, log a protocol error
 =======================  =====================================================================
 
 A SnpShared answered with ``final_shared`` clear makes the tracker run a
@@ -202,6 +208,18 @@ Back-invalidation (spare)              snoop every holder (SnpInvalidate), ``dat
 Data pass of a back-invalidation       WRITE_BUF in place on an LLC hit, else into an invalid
                                        way, else ``mem_write``
 Cleanup                                clear the core's presence bit, nothing else
+Atomic or I/O write                    snoop every holder (SnpInvalidate), SF entry freed;
+                                       an exclusive holder supplies the line (``snoop_owner``),
+                                       else ``bank_read`` on a hit, else ``mem_read``; a full-line
+                                       I/O write gathers nothing; ``modify``, ``data_pass``,
+                                       ``send_dat`` for an atomic
+Misaligned or reserved atomic          ``send_rsp`` error, nothing else
+Data pass of an atomic or I/O write    WRITE_BUF in place on a hit; on a miss an atomic or
+                                       stash allocates (victim READ_BUF into the spare when
+                                       dirty), a plain I/O write goes to memory
+I/O read, owner o                      snoop o (SnpShared, owner), X cleared, LLC copy
+                                       invalidated, ``mem_write_if_dirty``, ``io_read``
+I/O read, no owner                     ``bank_read`` on a hit, else ``mem_read``, ``io_read``
 =====================================  ==========================================================
 
 Every read that inserts a presence bit owns that SF way (``own_sf``) until it
@@ -292,6 +310,47 @@ Egress
 DAT merges the four bank hit FIFOs and tracker requests (which read the MSHR
 array), a whole line at a time. RSP takes tracker requests through a small
 FIFO. SNP is driven by the snoop engine.
+
+Atomics and I/O
+---------------
+
+An atomic and an I/O write line operation take the same three steps on one
+MSHR. The first pass invalidates every holder and gathers the old line into
+the MSHR buffer. Then the modify step (``nb_amo_modify``) reads the buffer,
+runs it through the ALU and writes it back. Last, a data pass places the line
+by the atomic and I/O rows of the allocation table. The tracker owns the LLC
+way from the first pass (on a hit) until the data pass has queued its write,
+so no victim choice or set/way walk can take it in between.
+
+The modify step takes one MSHR at a time from a round-robin slot and reads
+the beat that holds an atomic's word, or both beats of an I/O write. A read is
+issued only while the four-entry write-back FIFO has room held for it, so the
+three ALU stages never stall. Merged I/O beats pass through the ALU with the
+reserved operation code, which writes the old word back unchanged, so both
+kinds keep one latency and one order. Written bytes of an I/O write come from
+the port's staging RAM (one 64-byte line and its strobes per I/O slot). An
+atomic's old value and its poison go to a 48-entry RAM by MSHR number. The
+egress read of beat 0 for that MSHR's one-flit DAT is answered from there,
+because the buffer already holds the new value. The DAT therefore leaves
+after the modify step, and the data pass after the DAT.
+
+The I/O port (``nb_io_port``) has a write side, a read side, an issue unit
+and a slot pool. Each side keeps a four-entry burst table in address-channel
+order. The write side gathers W beats one line at a time, stages the line
+under a slot, and offers it as an ``NB_OP_IO_WRITE`` line operation. A line
+operation carries its slot and whether it writes all 64 bytes in the record's
+``txn`` field, which I/O records do not otherwise use. The read side splits
+each burst into ``NB_OP_IO_READ`` line operations and returns R beats in AR
+order once each MSHR reports its data (``trk_io_ready``), then releases the
+MSHR (``io_trk_done``).
+
+The issue unit offers one line operation at a time and waits until it has
+taken effect (its first plan at P4 that is not a retry) before offering the
+next, so line operations take effect in the order they were split. A squash
+at P1 offers it again. A write line operation is offered only when no older
+burst with its AWID has line operations left, and B for a burst is sent once
+all its MSHRs have retired, in AW order. Slots come free when their MSHR
+retires. At most ``IO_CAP`` slots are in use.
 
 Signals between units
 ---------------------

@@ -8,10 +8,9 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/nb_ingress.sv" -match "*pipe_all_p1_result*"
 // Broadcast P1 result: the arbiter reads only the outcome and the operation.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_issue_arb.sv" -match "*pipe_all_p1_result*"
-// The I/O slave, the atomic ALU and the learning unit are not built yet; their ports are held idle.
-lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*io_slice_*"
-lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*lb_alu_*"
-lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*lb_io_*"
+// The learning unit is not built yet; its event is not used.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*pipe_lrn_evt*"
+// I/O write data enters the line buffer through the modify step, so the buffer's own I/O write port is idle.
+lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*lb_io_wr_ready*"
 // The reset synchronizer clears asynchronously and releases through its flops.
 lint_off -rule SYNCASYNCNET -file "*/nb_rst_sync.sv"

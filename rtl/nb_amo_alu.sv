@@ -18,10 +18,10 @@ module nb_amo_alu
     input logic         in_poison,
     input nb_amo_args_t in_args,
 
-    output logic        out_valid,
-    output nb_data_t    out_beat,
-    output logic        out_poison,
-    output logic [63:0] out_old
+    output logic            out_valid,
+    output nb_data_t        out_beat,
+    output logic            out_poison,
+    output logic     [63:0] out_old
 );
 
   // ---------------------------------------------------------------------------
@@ -30,22 +30,22 @@ module nb_amo_alu
 
   logic [ 3:0][63:0] beat_dwords;
   logic [ 7:0][31:0] beat_words;
-  logic       [63:0] old_word;
+  logic [63:0]       old_word;
 
   assign beat_dwords = in_beat;
-  assign beat_words  = in_beat;
+  assign beat_words = in_beat;
   assign old_word    = in_args.dword ? beat_dwords[in_args.offset[4:3]] :
                                        {32'd0, beat_words[in_args.offset[4:2]]};
 
-  logic               s1_valid_q;
-  nb_data_t           s1_beat_q;
-  logic               s1_poison_q;
-  nb_amo_args_t       s1_args_q;
-  logic        [63:0] s1_old_unsigned_q;
-  logic        [63:0] s1_old_signed_q;
-  logic        [63:0] s1_operand_unsigned_q;
-  logic        [63:0] s1_operand_signed_q;
-  logic        [63:0] s1_compare_q;
+  logic                s1_valid_q;
+  nb_data_t            s1_beat_q;
+  logic                s1_poison_q;
+  nb_amo_args_t        s1_args_q;
+  logic         [63:0] s1_old_unsigned_q;
+  logic         [63:0] s1_old_signed_q;
+  logic         [63:0] s1_operand_unsigned_q;
+  logic         [63:0] s1_operand_signed_q;
+  logic         [63:0] s1_compare_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,9 +57,9 @@ module nb_amo_alu
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      s1_beat_q   <= in_beat;
+      s1_beat_q <= in_beat;
       s1_poison_q <= in_poison;
-      s1_args_q   <= in_args;
+      s1_args_q <= in_args;
       s1_old_unsigned_q <= old_word;
       s1_old_signed_q <= in_args.dword ? old_word : {{32{old_word[31]}}, old_word[31:0]};
       s1_operand_unsigned_q <= in_args.dword ? in_args.operand : {32'd0, in_args.operand[31:0]};
@@ -73,15 +73,15 @@ module nb_amo_alu
   // Stage 2: add and compare
   // ---------------------------------------------------------------------------
 
-  logic               s2_valid_q;
-  nb_data_t           s2_beat_q;
-  logic               s2_poison_q;
-  nb_amo_args_t       s2_args_q;
-  logic        [63:0] s2_old_q;
-  logic        [63:0] s2_sum_q;
-  logic               s2_less_signed_q;
-  logic               s2_less_unsigned_q;
-  logic               s2_equal_q;
+  logic                s2_valid_q;
+  nb_data_t            s2_beat_q;
+  logic                s2_poison_q;
+  nb_amo_args_t        s2_args_q;
+  logic         [63:0] s2_old_q;
+  logic         [63:0] s2_sum_q;
+  logic                s2_less_signed_q;
+  logic                s2_less_unsigned_q;
+  logic                s2_equal_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,9 +126,9 @@ module nb_amo_alu
     endcase
   end
 
-  logic [3:0][63:0] new_dwords;
-  logic [7:0][31:0] new_words;
-  nb_data_t         new_beat;
+  logic     [3:0][63:0] new_dwords;
+  logic     [7:0][31:0] new_words;
+  nb_data_t             new_beat;
 
   always_comb begin
     new_dwords = s2_beat_q;

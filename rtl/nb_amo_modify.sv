@@ -140,9 +140,9 @@ module nb_amo_modify
   // Read data: merge written bytes, or hand the beat to the ALU
   // ---------------------------------------------------------------------------
 
-  logic         read_valid_q;
-  nb_mod_tag_t  read_tag_q;
-  nb_mod_req_t  read_req_q;
+  logic        read_valid_q;
+  nb_mod_tag_t read_tag_q;
+  nb_mod_req_t read_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,12 +164,12 @@ module nb_amo_modify
     end
   end
 
-  nb_data_t              written_data;
-  logic     [NB_STRB_W-1:0] written_strb;
-  nb_data_t              merged_data;
-  logic                  merged_poison;
-  logic                  old_poison;
-  nb_amo_args_t          alu_args;
+  nb_data_t                     written_data;
+  logic         [NB_STRB_W-1:0] written_strb;
+  nb_data_t                     merged_data;
+  logic                         merged_poison;
+  logic                         old_poison;
+  nb_amo_args_t                 alu_args;
 
   assign written_data = io_mod_rd_line.data[read_tag_q.beat];
   assign written_strb = io_mod_rd_line.strb[read_tag_q.beat];
@@ -194,10 +194,10 @@ module nb_amo_modify
     alu_args.compare = read_req_q.amo_compare;
   end
 
-  logic        alu_out_valid;
-  nb_data_t    alu_out_beat;
-  logic        alu_out_poison;
-  logic [63:0] alu_out_old;
+  logic            alu_out_valid;
+  nb_data_t        alu_out_beat;
+  logic            alu_out_poison;
+  logic     [63:0] alu_out_old;
 
   nb_amo_alu u_alu (
       .clk       (clk),
@@ -229,13 +229,18 @@ module nb_amo_modify
   // Write-back FIFO toward the line buffer
   // ---------------------------------------------------------------------------
 
-  nb_mod_out_t out_push_data;
-  logic [OutW-1:0] out_head_bits;
-  nb_mod_out_t     out_head;
-  logic            out_empty;
+  nb_mod_out_t            out_push_data;
+  logic        [OutW-1:0] out_head_bits;
+  nb_mod_out_t            out_head;
+  logic                   out_empty;
 
   assign out_push_data = '{
-          wr: '{trk: out_tag.trk, beat: out_tag.beat, data: alu_out_beat, poison: alu_out_poison},
+          wr: '{
+              trk: out_tag.trk,
+              beat: out_tag.beat,
+              data: alu_out_beat,
+              poison: alu_out_poison
+          },
           last: out_tag.last
       };
 
@@ -277,15 +282,16 @@ module nb_amo_modify
   // Old values and the atomic DAT read
   // ---------------------------------------------------------------------------
 
-  nb_io_mshr_vec_t          old_ready_q;
-  logic                     old_write;
-  logic                     redirect;
-  logic                     redirect_q;
+  nb_io_mshr_vec_t            old_ready_q;
+  logic                       old_write;
+  logic                       redirect;
+  logic                       redirect_q;
   logic            [OldW-1:0] old_rdata;
 
   assign old_write = alu_out_valid && out_tag.atomic;
-  assign redirect  = egr_lb_rd_valid && nb_is_mshr(egr_lb_rd.trk) &&
-                     old_ready_q[egr_lb_rd.trk[NB_MSHR_W-1:0]];
+  assign redirect = egr_lb_rd_valid && nb_is_mshr(
+      egr_lb_rd.trk
+  ) && old_ready_q[egr_lb_rd.trk[NB_MSHR_W-1:0]];
 
   nb_ram_1r1w #(
       .DEPTH(NB_MSHRS),

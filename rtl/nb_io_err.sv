@@ -26,7 +26,7 @@ module nb_io_err
   localparam int unsigned Sources = 3;
 
   logic          [Sources-1:0] pending_q;
-  nb_line_addr_t               line_q   [Sources];
+  nb_line_addr_t               line_q     [Sources];
   logic          [Sources-1:0] arrive;
   nb_line_addr_t               arrive_line[Sources];
   logic          [Sources-1:0] send;

@@ -58,13 +58,13 @@ module nb_io_issue
 
   // Writes and reads take turns when both wait
   assign pick_read = rd_issue_valid && (read_turn_q || !wr_issue_valid);
-  assign pick_any  = (state_q == IssueIdle) && (wr_issue_valid || rd_issue_valid);
+  assign pick_any = (state_q == IssueIdle) && (wr_issue_valid || rd_issue_valid);
 
   assign issue_wr_take = pick_any && !pick_read;
   assign issue_rd_take = pick_any && pick_read;
 
   assign io_arb_valid = (state_q == IssueOffer);
-  assign io_arb_op    = op_q;
+  assign io_arb_op = op_q;
 
   assign p1_mine   = (state_q == IssueP1) && pipe_all_p1_valid &&
                      (pipe_all_p1_result.op.src == NB_SRC_IO);
@@ -73,9 +73,9 @@ module nb_io_issue
                      (pipe_trk_upd_id_p4 == mshr_q) && !pipe_trk_upd_plan_p4.repass;
 
   assign issue_bind_valid = p1_mine && !p1_squash;
-  assign issue_bind_slot  = op_q.slot;
-  assign issue_bind_mshr  = mshr_q;
-  assign issue_rd_bound   = issue_bind_valid && (op_q.op == NB_OP_IO_READ);
+  assign issue_bind_slot = op_q.slot;
+  assign issue_bind_mshr = mshr_q;
+  assign issue_rd_bound = issue_bind_valid && (op_q.op == NB_OP_IO_READ);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

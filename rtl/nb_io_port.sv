@@ -21,11 +21,11 @@ module nb_io_port
     input  logic     [NB_IO_AWUSER_W-1:0] io_slice_awuser,
 
     // W
-    input  logic                 io_slice_wvalid,
-    output logic                 slice_io_wready,
-    input  nb_data_t             io_slice_wdata,
-    input  logic [NB_STRB_W-1:0] io_slice_wstrb,
-    input  logic                 io_slice_wlast,
+    input  logic                     io_slice_wvalid,
+    output logic                     slice_io_wready,
+    input  nb_data_t                 io_slice_wdata,
+    input  logic     [NB_STRB_W-1:0] io_slice_wstrb,
+    input  logic                     io_slice_wlast,
 
     // B
     output logic                  slice_io_bvalid,
@@ -67,7 +67,7 @@ module nb_io_port
     input  nb_io_mshr_vec_t trk_io_poison,
     output nb_io_mshr_vec_t io_trk_done,
     input  nb_io_mshr_vec_t trk_io_retire,
-    input  nb_line_addr_t   trk_io_line   [NB_MSHRS],
+    input  nb_line_addr_t   trk_io_line  [NB_MSHRS],
 
     // Line buffer reads
     output logic         io_lb_rd_valid,
@@ -90,38 +90,38 @@ module nb_io_port
   localparam int unsigned LineW = $bits(nb_io_wline_t);
 
   // Slots
-  logic                     slot_wr_avail;
-  nb_io_slot_t              slot_wr_id;
-  logic                     wr_slot_take;
-  logic [NB_IO_BURST_W-1:0] wr_slot_burst;
-  logic                     slot_rd_avail;
-  nb_io_slot_t              slot_rd_id;
-  logic                     rd_slot_take;
-  logic                     slot_wr_release_valid;
-  logic [NB_IO_BURST_W-1:0] slot_wr_release_burst;
+  logic                              slot_wr_avail;
+  nb_io_slot_t                       slot_wr_id;
+  logic                              wr_slot_take;
+  logic          [NB_IO_BURST_W-1:0] wr_slot_burst;
+  logic                              slot_rd_avail;
+  nb_io_slot_t                       slot_rd_id;
+  logic                              rd_slot_take;
+  logic                              slot_wr_release_valid;
+  logic          [NB_IO_BURST_W-1:0] slot_wr_release_burst;
 
   // Line operations
-  logic        wr_issue_valid;
-  nb_io_op_t   wr_issue_op;
-  logic        issue_wr_take;
-  logic        rd_issue_valid;
-  nb_io_op_t   rd_issue_op;
-  logic        issue_rd_take;
-  logic        issue_bind_valid;
-  nb_io_slot_t issue_bind_slot;
-  nb_trk_t     issue_bind_mshr;
-  logic        issue_rd_bound;
+  logic                              wr_issue_valid;
+  nb_io_op_t                         wr_issue_op;
+  logic                              issue_wr_take;
+  logic                              rd_issue_valid;
+  nb_io_op_t                         rd_issue_op;
+  logic                              issue_rd_take;
+  logic                              issue_bind_valid;
+  nb_io_slot_t                       issue_bind_slot;
+  nb_trk_t                           issue_bind_mshr;
+  logic                              issue_rd_bound;
 
   // Staging and errors
-  logic          wr_stage_valid;
-  nb_io_slot_t   wr_stage_slot;
-  nb_io_wline_t  wr_stage_line;
-  logic          wr_err_valid;
-  nb_line_addr_t wr_err_line;
-  logic          rd_err_valid;
-  nb_line_addr_t rd_err_line;
-  logic          amo_err_valid;
-  nb_line_addr_t amo_err_line;
+  logic                              wr_stage_valid;
+  nb_io_slot_t                       wr_stage_slot;
+  nb_io_wline_t                      wr_stage_line;
+  logic                              wr_err_valid;
+  nb_line_addr_t                     wr_err_line;
+  logic                              rd_err_valid;
+  nb_line_addr_t                     rd_err_line;
+  logic                              amo_err_valid;
+  nb_line_addr_t                     amo_err_line;
 
   nb_io_wr u_wr (
       .clk                  (clk),
@@ -260,8 +260,9 @@ module nb_io_port
 
   // A reserved atomic operation is logged when its error answer is planned
   assign amo_err_valid = pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.log_protocol;
-  assign amo_err_line  = nb_is_mshr(pipe_trk_upd_id_p4) ?
-                         trk_io_line[pipe_trk_upd_id_p4[NB_MSHR_W-1:0]] : '0;
+  assign amo_err_line = nb_is_mshr(
+      pipe_trk_upd_id_p4
+  ) ? trk_io_line[pipe_trk_upd_id_p4[NB_MSHR_W-1:0]] : '0;
 
   nb_io_err u_err (
       .clk             (clk),

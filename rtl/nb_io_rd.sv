@@ -91,7 +91,7 @@ module nb_io_rd
 
   logic          [NB_IO_BURSTS-1:0] entry_valid_q;
   logic          [NB_IO_BURSTS-1:0] entry_split_q;
-  nb_io_rburst_t                    entry_q      [NB_IO_BURSTS];
+  nb_io_rburst_t                    entry_q       [NB_IO_BURSTS];
   nb_burst_idx_t                    head_q;
   nb_burst_idx_t                    split_q;
   nb_burst_idx_t                    tail_q;
@@ -102,9 +102,9 @@ module nb_io_rd
   nb_io_rburst_t                    ar_entry;
 
   assign slice_io_arready = pipe_all_init_done && !entry_valid_q[tail_q];
-  assign ar_take          = io_slice_arvalid && slice_io_arready;
-  assign ar_error         = (io_slice_arburst != NB_AXI_BURST_INCR) || (io_slice_arsize > 3'd5);
-  assign ar_aligned       = io_slice_araddr & ~((NB_ADDR_W'(1) << io_slice_arsize) - 1'b1);
+  assign ar_take = io_slice_arvalid && slice_io_arready;
+  assign ar_error = (io_slice_arburst != NB_AXI_BURST_INCR) || (io_slice_arsize > 3'd5);
+  assign ar_aligned = io_slice_araddr & ~((NB_ADDR_W'(1) << io_slice_arsize) - 1'b1);
   assign ar_last_addr     = (io_slice_arlen == '0) ? io_slice_araddr :
                             ar_aligned + (NB_ADDR_W'(io_slice_arlen) << io_slice_arsize);
 
@@ -142,15 +142,14 @@ module nb_io_rd
   nb_io_op_t     op_q;
   logic          split_done;
 
-  assign split         = entry_q[split_q];
+  assign split = entry_q[split_q];
   assign split_pending = entry_valid_q[split_q] && !entry_split_q[split_q];
-  assign gen_line      = split_started_q ? split_line_q :
-                                           split.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-  assign gen_last      = (gen_line == split.last_line);
+  assign gen_line = split_started_q ? split_line_q : split.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+  assign gen_last = (gen_line == split.last_line);
   assign gen_push      = split_pending && !split.error && slot_rd_avail &&
                          (!op_valid_q || issue_rd_take);
-  assign split_done    = (split_pending && split.error) || (gen_push && gen_last);
-  assign rd_slot_take  = gen_push;
+  assign split_done = (split_pending && split.error) || (gen_push && gen_last);
+  assign rd_slot_take = gen_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,7 +168,7 @@ module nb_io_rd
       end
       if (gen_push) begin
         op_valid_q <= 1'b1;
-        op_q       <= '{
+        op_q <= '{
             op: NB_OP_IO_READ,
             line: gen_line,
             part: '0,
@@ -189,10 +188,10 @@ module nb_io_rd
   // MSHRs of issued line operations, in order
   localparam int unsigned MshrDepth = NB_IO_SLOTS;
 
-  logic [NB_TRK_W-1:0] mshr_head_bits;
-  logic                mshr_empty;
-  logic                mshr_pop;
-  nb_trk_t             mshr_head;
+  logic    [NB_TRK_W-1:0] mshr_head_bits;
+  logic                   mshr_empty;
+  logic                   mshr_pop;
+  nb_trk_t                mshr_head;
 
   nb_mem_fifo #(
       .WIDTH(NB_TRK_W),
@@ -215,23 +214,23 @@ module nb_io_rd
   // R engine
   // ---------------------------------------------------------------------------
 
-  nb_io_rburst_t                     cur;
-  logic                              cur_valid;
-  logic                              started_q;
-  nb_addr_t                          addr_q;
-  logic          [              8:0] left_q;
-  nb_addr_t                          beat_addr;
-  logic          [              8:0] beats_left;
-  logic                              beat_last;
+  nb_io_rburst_t                      cur;
+  logic                               cur_valid;
+  logic                               started_q;
+  nb_addr_t                           addr_q;
+  logic          [               8:0] left_q;
+  nb_addr_t                           beat_addr;
+  logic          [               8:0] beats_left;
+  logic                               beat_last;
   logic          [NB_LINE_OFFSET_W:0] next_low;
-  logic                              line_ends;
-  logic          [    OutCountW-1:0] held_q;
-  logic                              room;
-  logic                              line_ready;
-  logic                              beat_go;
-  logic                              err_go;
-  logic                              read_go;
-  logic                              out_pop;
+  logic                               line_ends;
+  logic          [     OutCountW-1:0] held_q;
+  logic                               room;
+  logic                               line_ready;
+  logic                               beat_go;
+  logic                               err_go;
+  logic                               read_go;
+  logic                               out_pop;
 
   assign cur        = entry_q[head_q];
   assign cur_valid  = entry_valid_q[head_q] && (!cur.error || entry_split_q[head_q]);
@@ -245,9 +244,9 @@ module nb_io_rd
     next_low = {1'b0, aligned} + ((NB_LINE_OFFSET_W + 1)'(1) << cur.size);
   end
 
-  assign line_ends  = beat_last || next_low[NB_LINE_OFFSET_W];
-  assign room       = (held_q != OutCountW'(OutDepth));
-  assign line_ready = !mshr_empty && trk_io_ready[mshr_head[NB_MSHR_W-1:0]];
+  assign line_ends      = beat_last || next_low[NB_LINE_OFFSET_W];
+  assign room           = (held_q != OutCountW'(OutDepth));
+  assign line_ready     = !mshr_empty && trk_io_ready[mshr_head[NB_MSHR_W-1:0]];
 
   // A read is granted by the line buffer; error beats need only room
   assign err_go         = cur_valid && cur.error && room;
@@ -266,7 +265,7 @@ module nb_io_rd
       started_q <= !beat_last;
       addr_q    <= {beat_addr[NB_ADDR_W-1:NB_LINE_OFFSET_W], NB_LINE_OFFSET_W'(0)} +
                    NB_ADDR_W'(next_low);
-      left_q    <= beats_left - 9'd1;
+      left_q <= beats_left - 9'd1;
     end
   end
 
@@ -314,9 +313,9 @@ module nb_io_rd
     end
   end
 
-  logic [BeatW-1:0] out_head_bits;
-  logic             out_empty;
-  nb_io_rbeat_t     out_head;
+  logic         [BeatW-1:0] out_head_bits;
+  logic                     out_empty;
+  nb_io_rbeat_t             out_head;
 
   nb_mem_fifo #(
       .WIDTH(BeatW),

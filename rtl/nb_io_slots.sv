@@ -15,13 +15,13 @@ module nb_io_slots
     input logic [5:0] reg_io_cap,
 
     // Takes
-    output logic                     slot_wr_avail,
-    output nb_io_slot_t              slot_wr_id,
-    input  logic                     wr_slot_take,
-    input  logic [NB_IO_BURST_W-1:0] wr_slot_burst,
-    output logic                     slot_rd_avail,
-    output nb_io_slot_t              slot_rd_id,
-    input  logic                     rd_slot_take,
+    output logic                            slot_wr_avail,
+    output nb_io_slot_t                     slot_wr_id,
+    input  logic                            wr_slot_take,
+    input  logic        [NB_IO_BURST_W-1:0] wr_slot_burst,
+    output logic                            slot_rd_avail,
+    output nb_io_slot_t                     slot_rd_id,
+    input  logic                            rd_slot_take,
 
     // Binding and retirement
     input logic            issue_bind_valid,
@@ -36,16 +36,16 @@ module nb_io_slots
 
   localparam int unsigned CountW = NB_IO_SLOT_W + 1;
 
-  nb_io_slot_vec_t                         free_q;
-  logic            [           CountW-1:0] used_q;
-  logic            [NB_IO_SLOTS-1:0]       slot_write_q;
-  logic            [NB_IO_BURST_W-1:0]     slot_burst_q [NB_IO_SLOTS];
-  nb_io_mshr_vec_t                         mshr_bound_q;
-  nb_io_slot_t                             mshr_slot_q  [   NB_MSHRS];
+  nb_io_slot_vec_t                     free_q;
+  logic            [       CountW-1:0] used_q;
+  logic            [  NB_IO_SLOTS-1:0] slot_write_q;
+  logic            [NB_IO_BURST_W-1:0] slot_burst_q [NB_IO_SLOTS];
+  nb_io_mshr_vec_t                     mshr_bound_q;
+  nb_io_slot_t                         mshr_slot_q  [   NB_MSHRS];
 
   // Picks
-  logic wr_any;
-  logic rd_any;
+  logic                                wr_any;
+  logic                                rd_any;
 
   always_comb begin
     wr_any     = 1'b0;

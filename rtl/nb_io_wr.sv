@@ -28,10 +28,10 @@ module nb_io_wr
     input  logic     [NB_IO_AWUSER_W-1:0] io_slice_awuser,
 
     // W
-    input  logic                 io_slice_wvalid,
-    output logic                 slice_io_wready,
-    input  nb_data_t             io_slice_wdata,
-    input  logic [NB_STRB_W-1:0] io_slice_wstrb,
+    input  logic                     io_slice_wvalid,
+    output logic                     slice_io_wready,
+    input  nb_data_t                 io_slice_wdata,
+    input  logic     [NB_STRB_W-1:0] io_slice_wstrb,
 
     // B
     output logic                  slice_io_bvalid,
@@ -40,15 +40,15 @@ module nb_io_wr
     output logic [           1:0] slice_io_bresp,
 
     // Slots and staging
-    input  logic         slot_wr_avail,
-    input  nb_io_slot_t  slot_wr_id,
-    output logic         wr_slot_take,
-    output logic [NB_IO_BURST_W-1:0] wr_slot_burst,
-    input  logic         slot_wr_release_valid,
-    input  logic [NB_IO_BURST_W-1:0] slot_wr_release_burst,
-    output logic         wr_stage_valid,
-    output nb_io_slot_t  wr_stage_slot,
-    output nb_io_wline_t wr_stage_line,
+    input  logic                             slot_wr_avail,
+    input  nb_io_slot_t                      slot_wr_id,
+    output logic                             wr_slot_take,
+    output logic         [NB_IO_BURST_W-1:0] wr_slot_burst,
+    input  logic                             slot_wr_release_valid,
+    input  logic         [NB_IO_BURST_W-1:0] slot_wr_release_burst,
+    output logic                             wr_stage_valid,
+    output nb_io_slot_t                      wr_stage_slot,
+    output nb_io_wline_t                     wr_stage_line,
 
     // Line operations toward the issue unit
     output logic      wr_issue_valid,
@@ -78,21 +78,21 @@ module nb_io_wr
   // Burst table: head answers B, data takes W, tail takes AW
   // ---------------------------------------------------------------------------
 
-  logic            [NB_IO_BURSTS-1:0] entry_valid_q;
-  logic            [NB_IO_BURSTS-1:0] entry_assembled_q;
-  logic            [        OpsW-1:0] entry_ops_q      [NB_IO_BURSTS];
-  nb_io_wburst_t                      entry_q          [NB_IO_BURSTS];
-  nb_burst_idx_t                      head_q;
-  nb_burst_idx_t                      data_q;
-  nb_burst_idx_t                      tail_q;
-  logic                               full;
-  logic                               data_pending;
-  logic                               aw_take;
-  logic                               aw_error;
-  nb_io_wburst_t                      aw_entry;
+  logic          [NB_IO_BURSTS-1:0] entry_valid_q;
+  logic          [NB_IO_BURSTS-1:0] entry_assembled_q;
+  logic          [        OpsW-1:0] entry_ops_q       [NB_IO_BURSTS];
+  nb_io_wburst_t                    entry_q           [NB_IO_BURSTS];
+  nb_burst_idx_t                    head_q;
+  nb_burst_idx_t                    data_q;
+  nb_burst_idx_t                    tail_q;
+  logic                             full;
+  logic                             data_pending;
+  logic                             aw_take;
+  logic                             aw_error;
+  nb_io_wburst_t                    aw_entry;
 
-  assign full         = entry_valid_q[tail_q];
-  assign data_pending = entry_valid_q[data_q] && !entry_assembled_q[data_q];
+  assign full             = entry_valid_q[tail_q];
+  assign data_pending     = entry_valid_q[data_q] && !entry_assembled_q[data_q];
 
   assign slice_io_awready = pipe_all_init_done && !full;
   assign aw_take          = io_slice_awvalid && slice_io_awready;
@@ -122,23 +122,23 @@ module nb_io_wr
   // W beats, gathered a line at a time
   // ---------------------------------------------------------------------------
 
-  nb_io_wburst_t                        cur;
-  logic                                 started_q;
-  nb_addr_t                             addr_q;
-  logic          [                 8:0] left_q;
-  nb_addr_t                             beat_addr;
-  logic          [                 8:0] beats_left;
-  logic          [NB_LINE_OFFSET_W:0]   next_low;
-  logic                                 beat_last;
-  logic                                 line_ends;
-  logic                                 window;
-  logic                                 beat_take;
-  logic                                 op_room;
-  nb_io_wline_t                         acc_q;
-  nb_io_wline_t                         acc_next;
-  logic                                 op_valid_q;
-  nb_io_op_t                            op_q;
-  nb_burst_idx_t                        op_burst_q;
+  nb_io_wburst_t                      cur;
+  logic                               started_q;
+  nb_addr_t                           addr_q;
+  logic          [               8:0] left_q;
+  nb_addr_t                           beat_addr;
+  logic          [               8:0] beats_left;
+  logic          [NB_LINE_OFFSET_W:0] next_low;
+  logic                               beat_last;
+  logic                               line_ends;
+  logic                               window;
+  logic                               beat_take;
+  logic                               op_room;
+  nb_io_wline_t                       acc_q;
+  nb_io_wline_t                       acc_next;
+  logic                               op_valid_q;
+  nb_io_op_t                          op_q;
+  nb_burst_idx_t                      op_burst_q;
 
   assign cur        = entry_q[data_q];
   assign beat_addr  = started_q ? addr_q : cur.addr;
@@ -155,7 +155,7 @@ module nb_io_wr
   end
 
   assign line_ends = beat_last || next_low[NB_LINE_OFFSET_W];
-  assign op_room   = !op_valid_q || issue_wr_take;
+  assign op_room = !op_valid_q || issue_wr_take;
 
   assign slice_io_wready = pipe_all_init_done && data_pending &&
                            (cur.error || !line_ends || (slot_wr_avail && op_room));
@@ -191,7 +191,7 @@ module nb_io_wr
       started_q <= !beat_last;
       addr_q    <= {beat_addr[NB_ADDR_W-1:NB_LINE_OFFSET_W], NB_LINE_OFFSET_W'(0)} +
                    NB_ADDR_W'(next_low);
-      left_q    <= beats_left - 9'd1;
+      left_q <= beats_left - 9'd1;
       if (line_ends) begin
         acc_q <= '0;
       end else begin
@@ -209,7 +209,7 @@ module nb_io_wr
     end else begin
       if (line_done) begin
         op_valid_q <= 1'b1;
-        op_q       <= '{
+        op_q <= '{
             op: NB_OP_IO_WRITE,
             line: beat_addr[NB_ADDR_W-1:NB_LINE_OFFSET_W],
             part: cur.part,
@@ -254,7 +254,7 @@ module nb_io_wr
 
   assign head_done = entry_valid_q[head_q] && entry_assembled_q[head_q] &&
                      (entry_ops_q[head_q] == '0);
-  assign b_load    = head_done && (!slice_io_bvalid || io_slice_bready);
+  assign b_load = head_done && (!slice_io_bvalid || io_slice_bready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

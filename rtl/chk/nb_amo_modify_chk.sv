@@ -22,18 +22,25 @@ module nb_amo_modify_chk
 );
 
   // Reads and writes touch MSHR lines only
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_lb_rd_valid |-> nb_is_mshr(alu_lb_rd.trk));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_lb_wr_valid |-> nb_is_mshr(alu_lb_wr.trk));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    mod_trk_done_valid |-> nb_is_mshr(mod_trk_done_id));
+  assert property (@(posedge clk) disable iff (!rst_n) alu_lb_rd_valid |-> nb_is_mshr(
+      alu_lb_rd.trk
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) alu_lb_wr_valid |-> nb_is_mshr(
+      alu_lb_wr.trk
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) mod_trk_done_valid |-> nb_is_mshr(
+      mod_trk_done_id
+  ));
 
   // A read or write request holds until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-    (alu_lb_rd_valid && !lb_alu_rd_ready) |=> alu_lb_rd_valid && $stable(alu_lb_rd));
+    (alu_lb_rd_valid && !lb_alu_rd_ready) |=> alu_lb_rd_valid && $stable(
+      alu_lb_rd
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    (alu_lb_wr_valid && !lb_alu_wr_ready) |=> alu_lb_wr_valid && $stable(alu_lb_wr));
+    (alu_lb_wr_valid && !lb_alu_wr_ready) |=> alu_lb_wr_valid && $stable(
+      alu_lb_wr
+  ));
 
   // The write-back FIFO never overflows: room is held from the read on
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -4,33 +4,33 @@ module nb_io_port_chk
   import nb_pkg::*;
   import nb_io_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  pipe_all_init_done,
-    input logic [5:0]            reg_io_cap,
-    input logic                  io_slice_awvalid,
-    input logic                  slice_io_awready,
-    input logic                  io_slice_wvalid,
-    input logic                  slice_io_wready,
-    input logic                  io_slice_arvalid,
-    input logic                  slice_io_arready,
-    input logic                  slice_io_bvalid,
-    input logic                  io_slice_bready,
-    input logic [NB_IO_ID_W-1:0] slice_io_bid,
-    input logic [           1:0] slice_io_bresp,
-    input logic                  slice_io_rvalid,
-    input logic                  io_slice_rready,
-    input logic [NB_IO_ID_W-1:0] slice_io_rid,
-    input nb_data_t              slice_io_rdata,
-    input logic                  slice_io_rlast,
-    input logic                  io_arb_valid,
-    input nb_io_op_t             io_arb_op,
-    input logic                  arb_io_issue_p0,
-    input nb_io_mshr_vec_t       trk_io_retire,
-    input nb_io_mshr_vec_t       io_trk_done,
-    input nb_io_mshr_vec_t       trk_io_ready,
-    input logic                  wr_stage_valid,
-    input logic                  issue_bind_valid
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             pipe_all_init_done,
+    input logic            [           5:0] reg_io_cap,
+    input logic                             io_slice_awvalid,
+    input logic                             slice_io_awready,
+    input logic                             io_slice_wvalid,
+    input logic                             slice_io_wready,
+    input logic                             io_slice_arvalid,
+    input logic                             slice_io_arready,
+    input logic                             slice_io_bvalid,
+    input logic                             io_slice_bready,
+    input logic            [NB_IO_ID_W-1:0] slice_io_bid,
+    input logic            [           1:0] slice_io_bresp,
+    input logic                             slice_io_rvalid,
+    input logic                             io_slice_rready,
+    input logic            [NB_IO_ID_W-1:0] slice_io_rid,
+    input nb_data_t                         slice_io_rdata,
+    input logic                             slice_io_rlast,
+    input logic                             io_arb_valid,
+    input nb_io_op_t                        io_arb_op,
+    input logic                             arb_io_issue_p0,
+    input nb_io_mshr_vec_t                  trk_io_retire,
+    input nb_io_mshr_vec_t                  io_trk_done,
+    input nb_io_mshr_vec_t                  trk_io_ready,
+    input logic                             wr_stage_valid,
+    input logic                             issue_bind_valid
 );
 
   // Nothing is taken before the initialization walk is done
@@ -39,24 +39,35 @@ module nb_io_port_chk
 
   // B and R hold their valid and payload until taken
   assert property (@(posedge clk) disable iff (!rst_n)
-    (slice_io_bvalid && !io_slice_bready) |=> slice_io_bvalid && $stable(slice_io_bid) &&
-                                              $stable(slice_io_bresp));
+    (slice_io_bvalid && !io_slice_bready) |=> slice_io_bvalid && $stable(
+      slice_io_bid
+  ) && $stable(
+      slice_io_bresp
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
-    (slice_io_rvalid && !io_slice_rready) |=> slice_io_rvalid && $stable(slice_io_rid) &&
-                                              $stable(slice_io_rdata) && $stable(slice_io_rlast));
+    (slice_io_rvalid && !io_slice_rready) |=> slice_io_rvalid && $stable(
+      slice_io_rid
+  ) && $stable(
+      slice_io_rdata
+  ) && $stable(
+      slice_io_rlast
+  ));
 
   // The arbiter issues only what is offered, and the offer holds until it does
   assert property (@(posedge clk) disable iff (!rst_n) arb_io_issue_p0 |-> io_arb_valid);
   assert property (@(posedge clk) disable iff (!rst_n)
-    (io_arb_valid && !arb_io_issue_p0) |=> io_arb_valid && $stable(io_arb_op));
+    (io_arb_valid && !arb_io_issue_p0) |=> io_arb_valid && $stable(
+      io_arb_op
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
     io_arb_valid |-> (io_arb_op.op == NB_OP_IO_WRITE) || (io_arb_op.op == NB_OP_IO_READ));
 
   // Trackers retire one MSHR per cycle; the port lets go only ready ones
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(trk_io_retire));
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(io_trk_done));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (io_trk_done != '0) |-> (($past(trk_io_ready) & io_trk_done) == io_trk_done));
+  assert property (@(posedge clk) disable iff (!rst_n) (io_trk_done != '0) |-> (($past(
+      trk_io_ready
+  ) & io_trk_done) == io_trk_done));
 
   // A slot is taken only below the cap
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,8 +75,9 @@ module nb_io_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     u_slots.rd_slot_take |-> u_slots.used_q + (NB_IO_SLOT_W + 1)'(u_slots.wr_slot_take) <
                              (NB_IO_SLOT_W + 1)'(reg_io_cap));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $countones(~u_slots.free_q) == 32'(u_slots.used_q));
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      ~u_slots.free_q
+  ) == 32'(u_slots.used_q));
 
   // A line is staged only into a free slot, and a bound slot is in use
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,3 +1,4 @@
 // Top-level tests: atomics, maintenance, scrubber, errors and registers
 
 `include "top_amo_smoke.svh"
+`include "top_amo_random.svh"

@@ -72,10 +72,10 @@ task automatic top_amo_smoke();
   hit_line   = llc_line(24, 3);
 
   // 32-bit add on a line held nowhere; the result allocates in the LLC
-  value = memory_word(miss_line + 64'h40);
-  word = word_at(value, miss_line + 64'h44, 1'b0);
+  value = memory_word(miss_line + 64'h20);
+  word = word_at(value, miss_line + 64'h24, 1'b0);
   start = cycle;
-  amo_check(0, miss_line + 64'h44, NB_AMO_ADD, 1'b0, 64'd5, 64'd0, word, "add on a miss");
+  amo_check(0, miss_line + 64'h24, NB_AMO_ADD, 1'b0, 64'd5, 64'd0, word, "add on a miss");
   dat_index = find_dat(0, req_log[find_req(0, line_of(miss_line), start)].msg.txn, start);
   tb_check(dat_index >= 0, "no DAT for the atomic");
   tb_check(dat_log[dat_index].msg.op == NB_DAT_ATOMIC && dat_log[dat_index].msg.last &&
@@ -84,7 +84,7 @@ task automatic top_amo_smoke();
   tb_check(dat_log[dat_index].msg.data[255:64] == '0, "atomic DAT not zero above the old value");
   next_word = amo_expect(NB_AMO_ADD, 1'b0, word, 64'd5, 64'd0);
   start = cycle;
-  load_expect(1, miss_line + 64'h40, {next_word[31:0], value[31:0]}, "read after add");
+  load_expect(1, miss_line + 64'h20, {next_word[31:0], value[31:0]}, "read after add");
   exchange = last_exchange(1, miss_line, start);
   tb_check(exchange.dat >= 0 && dat_log[exchange.dat].msg.c4, "atomic result not in the LLC");
   tb_check(dat_log[exchange.dat].msg.state == NB_MESI_M, "dirty atomic result not granted M");

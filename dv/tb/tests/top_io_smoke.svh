@@ -147,6 +147,7 @@ task automatic top_io_smoke();
   for (int b = 0; b < 8; b++)
     tb_check(seen[b] == stored[8*b+:8], $sformatf("owned read byte %0d is %h", b, seen[b]));
   tb_check(count_snoops(6, line_of(read_target), start, cycle) == 1, "owner not snooped once");
+  wait_quiet();
   tb_check(count_mem(1'b1, line_of(read_target), start) == 1, "owner's dirty data not written");
   load_expect(6, read_target, stored, "owner keeps its data");
 

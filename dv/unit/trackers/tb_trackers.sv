@@ -190,7 +190,17 @@ module tb_trackers;
       .l2_slice_snp_ready        (l2_slice_snp_ready),
       .slice_l2_snp_msg          (slice_l2_snp_msg),
       .trk_reg_err_valid         (trk_reg_err_valid),
-      .trk_reg_err               (trk_reg_err)
+      .trk_reg_err               (trk_reg_err),
+      .trk_mod_want              (),
+      .trk_mod_payload           (),
+      .mod_trk_load              ('0),
+      .mod_trk_done_valid        (1'b0),
+      .mod_trk_done_id           ('0),
+      .trk_io_ready              (),
+      .trk_io_poison             (),
+      .io_trk_done               ('0),
+      .trk_io_retire             (),
+      .trk_io_line               ()
   );
 
   // ---------------------------------------------------------------------------
