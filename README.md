@@ -67,10 +67,19 @@ the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
 registers for identification, status, errors and caps.
 
+Atomics and the AXI4 I/O slave are built on one shared flow: the first pass
+invalidates every L2 holder and gathers the old line into the MSHR buffer, a
+pipelined modify step applies the atomic (add, swap, compare-and-swap, signed
+and unsigned min and max, 32 and 64 bits) or merges the strobed I/O bytes,
+and a data pass updates the LLC copy, allocates (atomics, and I/O writes with
+the stash hint as C4 at RRPV 0) or writes memory. The I/O slave splits INCR
+bursts into line operations under `IO_CAP`, keeps writes of one AWID visible
+in order, serves coherent read-once reads, and answers WRAP, FIXED and
+oversized bursts with SLVERR.
+
 Not built yet: learning counters and the verdict sideband (the port is held
 idle), dead-hint bypass decisions beyond what the allocation table does with
-the dead flag, partitions and occupancy, the AXI4 I/O slave and stash
-(its ports are held idle), atomics, maintenance (range, set/way and full
+the dead flag, partitions and occupancy, maintenance (range, set/way and full
 flush), the damaged-mark clear, the patrol scrubber, `make synth` and
 `make pnr`.
 
@@ -95,8 +104,10 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 |---|---|
 | top_random_16core, top_reset_under_traffic | after the L2s write everything back, the scoreboard's backdoor decode of a few dirty LLC copies flags beat 1 as poisoned, while core reads of every word before and after the write-back see no poison; either that decode or the stored check bits are wrong, and the fault is not located yet |
 | top_tag_sf_ue_poison | counts and poisoned reads pass; the test then clears the damaged marks, and that clear is not built |
-| top_r1_mem_write_order, top_r15_reset_axi_busy | need the AXI I/O slave, which is not built (the snoop part of top_r1 passes) |
-| top_r3_llc_victim_busy | needs atomics and stash, which are not built |
+| top_r1_mem_write_order | the snoop and I/O parts pass; the atomic part relies on zero way masks to force the result to memory, and partitions are not built |
+| top_r3_llc_victim_busy | the atomic part passes; the scoreboard is not told of I/O writes by the I/O master model, and the set/way part needs maintenance |
+| `IO_CAP`, I/O error count | the register block does not export `NB_MSHR_CAPS.IO_CAP` yet, so the I/O slave uses its reset value 8; I/O and reserved-atomic error events share the ingress's event input and are sent in cycles it leaves free |
+| I/O issue rate | the I/O slave offers one line operation at a time and waits until it has taken effect, about one line every six cycles |
 | top_r8_poison_wb | needs the full flush, which is not built |
 | Full flush under traffic, R7 and R9 tests | maintenance and partitions are not built, so top_r7_final_flush, top_flush_under_traffic and top_r9_partition_change are not written |
 | End-of-test memory check | without the full flush, tests compare memory with the dirty LLC copies laid over it through the backdoor, not memory alone after a flush as the requirements ask |
