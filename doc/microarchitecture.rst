@@ -176,7 +176,7 @@ Field                    What the tracker does
 ``modify``               once snoops and data are in, run the modify step on the buffer; DAT,
                          memory writes and the data pass wait for it
 ``io_read``              once data is complete, hold the buffer until the I/O port has read it
-``log_protocol``         the pass found a reserved atomic operation, log a protocol error
+``log_protocol``         the pass found a reserved atomic operation; the I/O port logs it
 =======================  =====================================================================
 
 A SnpShared answered with ``final_shared`` clear makes the tracker run a
