@@ -73,6 +73,8 @@ task automatic top_io_random();
   wait fork;
   l2_flush_all();
   wait_quiet();
+  $display("I/O bursts: %0d writes, %0d reads", u_io.aw_handshakes, u_io.ar_handshakes);
+  tb_check(u_io.aw_handshakes > 0 && u_io.ar_handshakes > 0, "no I/O write or no I/O read ran");
 endtask
 
 `NB_TOP_TEST(top_io_random)
