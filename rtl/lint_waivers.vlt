@@ -8,8 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/nb_ingress.sv" -match "*pipe_all_p1_result*"
 // Broadcast P1 result: the arbiter reads only the outcome and the operation.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_issue_arb.sv" -match "*pipe_all_p1_result*"
-// The learning unit is not built yet; its event is not used.
-lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*pipe_lrn_evt*"
 // I/O write data enters the line buffer through the modify step, so the buffer's own I/O write port is idle.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*lb_io_wr_ready*"
 // The reset synchronizer clears asynchronously and releases through its flops.

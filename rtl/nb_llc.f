@@ -54,5 +54,7 @@ rtl/nb_io_slots.sv
 rtl/nb_io_err.sv
 rtl/nb_io_port.sv
 rtl/nb_issue_arb.sv
+rtl/nb_learn.sv
+rtl/nb_learn_regs.sv
 rtl/nb_regs.sv
 rtl/nb_llc_slice.sv

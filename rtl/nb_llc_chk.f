@@ -10,3 +10,4 @@ rtl/chk/nb_tag_pipe_chk.sv
 rtl/chk/nb_trackers_chk.sv
 rtl/chk/nb_amo_modify_chk.sv
 rtl/chk/nb_io_port_chk.sv
+rtl/chk/nb_learn_chk.sv

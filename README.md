@@ -67,6 +67,13 @@ the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
 registers for identification, status, errors and caps.
 
+Replacement and learning follow the hierarchy-aware policy: dead hints and
+the allocate, send-to-memory or drop decision for write-backs and notices,
+sample sets that run plain SRRIP, per-core class counters that halve every
+128 sample evictions, the dynamic or static power-of-two threshold, the
+64-bit verdict sideband, and the per-class statistics and per-core counters
+on APB.
+
 Atomics and the AXI4 I/O slave are built on one shared flow: the first pass
 invalidates every L2 holder and gathers the old line into the MSHR buffer, a
 pipelined modify step applies the atomic (add, swap, compare-and-swap, signed
@@ -77,9 +84,7 @@ bursts into line operations under `IO_CAP`, keeps writes of one AWID visible
 in order, serves coherent read-once reads, and answers WRAP, FIXED and
 oversized bursts with SLVERR.
 
-Not built yet: learning counters and the verdict sideband (the port is held
-idle), dead-hint bypass decisions beyond what the allocation table does with
-the dead flag, partitions and occupancy, maintenance (range, set/way and full
+Not built yet: partitions and occupancy, maintenance (range, set/way and full
 flush), the damaged-mark clear, the patrol scrubber, `make synth` and
 `make pnr`.
 
