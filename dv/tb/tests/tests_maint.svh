@@ -2,4 +2,4 @@
 
 `include "top_amo_smoke.svh"
 `include "top_amo_random.svh"
-`include "top_amo_upgrade_race.svh"
+`include "top_amo_race_smoke.svh"

@@ -15,7 +15,7 @@ function automatic int find_req_op(int core, nb_line_addr_t line, nb_req_op_e op
   return -1;
 endfunction
 
-task automatic top_amo_upgrade_race();
+task automatic top_amo_race_smoke();
   nb_addr_t target;
   logic [63:0] value;
   logic [63:0] stored;
@@ -85,4 +85,4 @@ task automatic top_amo_upgrade_race();
   wait_quiet();
 endtask
 
-`NB_TOP_TEST(top_amo_upgrade_race)
+`NB_TOP_TEST(top_amo_race_smoke)
