@@ -27,16 +27,16 @@ task automatic io_random_stream(input int stream, input int operations, input nb
       io_write_noted(address, bytes, payload, random_below(state, 2) == 1, id, resp);
       tb_check(resp == 2'b00, "random I/O write not OKAY");
     end else begin
-      longint issued;
+      longint unsigned issued;
       nb_addr_t first_line;
-      issued = cycle;
+      issued = $time;
       first_line = base + nb_addr_t'(64 * random_below(state, lines));
       u_io.io_read(first_line, 64, id, 2'b01, seen, resp, poison);
       tb_check(resp == 2'b00 && !poison, "random I/O read not OKAY");
       begin
         logic [511:0] line_data;
         for (int i = 0; i < 64; i++) line_data[8*i+:8] = seen[i];
-        u_l2.u_sb.sb_io_read_line(line_of(first_line), line_data, 2'b00, longint'(issued));
+        u_l2.u_sb.sb_io_read_line(line_of(first_line), line_data, 2'b00, issued);
       end
     end
   end
