@@ -10,3 +10,5 @@
 `include "top_io_read_vs_read_unique.svh"
 `include "top_amo_ops.svh"
 `include "top_amo_upgrade_race.svh"
+`include "top_io_smoke.svh"
+`include "top_io_random.svh"

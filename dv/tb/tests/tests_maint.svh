@@ -15,3 +15,6 @@
 `include "top_maint_smoke.svh"
 `include "top_scrub_smoke.svh"
 `include "top_flush_traffic.svh"
+`include "top_amo_smoke.svh"
+`include "top_amo_random.svh"
+`include "top_amo_race_smoke.svh"
