@@ -34,7 +34,7 @@ task automatic top_random_hot();
   logic [NB_VERDICT_W-1:0] verdict;
 
   wait_init();
-  operations = 200;
+  operations = 250;
   void'($value$plusargs("ops=%d", operations));
   sets = '{40, 41};
   foreach (sets[i])
