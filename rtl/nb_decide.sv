@@ -131,6 +131,7 @@ module nb_decide
   assign sf_damaged  = sf_mark || (sf_ue != '0);
 
   // Reads: SF way, data source, grant
+  logic       fwd_take;
   logic       sf_new;
   nb_sf_way_t sf_take_way;
   logic       back_inval;
@@ -141,6 +142,9 @@ module nb_decide
   logic       by_hit;
   nb_mesi_e   grant;
 
+  // The owner and an LLC hit come before a forwarding WBB, so a read that
+  // matched one in P1 drops it here and the WBB's pin ends with this plan
+  assign fwd_take = fwd && data_read && !owner && !look.llc_hit;
   assign sf_new = is_read && !look.sf_hit;
   assign sf_take_way = look.sf_hit ? look.sf_way : look.sf_vic_way;
   assign back_inval = sf_new && look.sf_vic_found && !look.sf_vic_invalid;
@@ -148,8 +152,8 @@ module nb_decide
   assign llc_source = data_read && !owner && look.llc_hit;
   assign grant_dirty = llc_source && hit_entry.dirty && (as_ru || (look.others == '0));
   assign poison      = data_read && !owner &&
-                       ((llc_damaged && !look.llc_hit && !fwd) || (sf_damaged && !look.sf_hit));
-  assign by_hit = is_rs && llc_source && !fwd && !poison;
+                       ((llc_damaged && !look.llc_hit && !fwd_take) || (sf_damaged && !look.sf_hit));
+  assign by_hit = is_rs && llc_source && !poison;
 
   always_comb begin
     if (owner) begin
@@ -335,7 +339,7 @@ module nb_decide
     if (act && (wb_alloc || data_alloc)) begin
       own_llc     = 1'b1;
       own_llc_way = look.llc_vic_way;
-    end else if (look.llc_hit) begin
+    end else if (act && look.llc_hit) begin
       own_llc = llc_next[look.llc_way].valid;
     end
   end
@@ -346,7 +350,7 @@ module nb_decide
     if (act && is_read) begin
       own_sf     = 1'b1;
       own_sf_way = sf_take_way;
-    end else if (look.sf_hit) begin
+    end else if (act && look.sf_hit) begin
       own_sf = sf_next[look.sf_way].valid;
     end
   end
@@ -361,8 +365,8 @@ module nb_decide
       upd_plan.repass = 1'b1;
     end else if (is_read) begin
       upd_plan.wait_compack = 1'b1;
-      upd_plan.fwd_valid    = fwd;
-      upd_plan.fwd_wbb      = fwd ? fwd_wbb : '0;
+      upd_plan.fwd_valid    = fwd_take;
+      upd_plan.fwd_wbb      = fwd_take ? fwd_wbb : '0;
       if (upg_grant) begin
         upd_plan.snoop_targets = look.others;
         upd_plan.snoop_op      = NB_SNP_INVALIDATE;
@@ -385,8 +389,8 @@ module nb_decide
         upd_plan.force_poison  = poison;
         upd_plan.dat_by_hit    = by_hit;
         upd_plan.send_dat      = !by_hit;
-        upd_plan.bank_read     = llc_source && !by_hit && !fwd;
-        upd_plan.mem_read      = !look.llc_hit && !fwd;
+        upd_plan.bank_read     = llc_source && !by_hit;
+        upd_plan.mem_read      = !look.llc_hit && !fwd_take;
       end
     end else if (is_evict) begin
       upd_plan.send_rsp   = 1'b1;

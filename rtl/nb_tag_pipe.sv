@@ -36,6 +36,7 @@ module nb_tag_pipe
   input  logic          trk_pipe_cam_hit_p1,
   input  nb_trk_t       trk_pipe_cam_tail_p1,
   input  logic          trk_pipe_cam_fwd_p1,
+  input  logic          trk_pipe_stale_p1,
   output nb_trk_t       pipe_trk_rec_id,
   input  nb_trk_rec_t   trk_pipe_rec,
   input  nb_trk_own_t   trk_pipe_own             [NB_TRACKERS],
@@ -254,6 +255,8 @@ module nb_tag_pipe
   nb_llc_set_t p3_set;
   nb_llc_set_t p4_set;
   logic        p1_conflict;
+  logic        p1_stale;
+  logic        p1_squash;
   logic        p1_cam_check;
   logic        p1_can_fwd;
   logic        p1_fwd;
@@ -270,12 +273,16 @@ module nb_tag_pipe
   assign p1_conflict = (p2_valid_q && (p2_set == p1_set)) || (p3_valid_q && (p3_set == p1_set)) ||
                        (p4_valid_q && (p4_set == p1_set)) || (p5_valid_q && (p5_set_q == p1_set));
 
+  // A re-pass whose tracker got a WBB put in front of it since P0 is no
+  // longer first in its chain, so its slot becomes a bubble
+  assign p1_stale = p1_op_q.repass && trk_pipe_stale_p1;
+  assign p1_squash = p1_conflict || p1_stale;
+
   assign p1_cam_check = p1_valid_q && !p1_op_q.repass && !p1_op_q.setway;
-  assign p1_can_fwd   = (p1_op_q.op == NB_OP_READ_SHARED) || (p1_op_q.op == NB_OP_READ_UNIQUE) ||
-                        (p1_op_q.op == NB_OP_UPGRADE);
+  assign p1_can_fwd   = (p1_op_q.op == NB_OP_READ_SHARED) || (p1_op_q.op == NB_OP_READ_UNIQUE);
   assign p1_fwd = p1_cam_check && trk_pipe_cam_hit_p1 && trk_pipe_cam_fwd_p1 && p1_can_fwd;
   assign p1_link = p1_cam_check && trk_pipe_cam_hit_p1 && !p1_fwd;
-  assign p1_proceed = p1_valid_q && !p1_conflict && !p1_link;
+  assign p1_proceed = p1_valid_q && !p1_squash && !p1_link;
 
   assign pipe_trk_cam_valid_p1 = p1_cam_check;
   assign pipe_trk_cam_line_p1 = p1_op_q.line;
@@ -286,8 +293,8 @@ module nb_tag_pipe
 
   always_comb begin
     pipe_all_p1_result         = '0;
-    pipe_all_p1_result.outcome = p1_conflict ? NB_P1_SQUASH : p1_link ? NB_P1_LINK : NB_P1_PROCEED;
-    pipe_all_p1_result.fwd     = p1_fwd && !p1_conflict;
+    pipe_all_p1_result.outcome = p1_squash ? NB_P1_SQUASH : p1_link ? NB_P1_LINK : NB_P1_PROCEED;
+    pipe_all_p1_result.fwd     = p1_fwd && !p1_squash;
     pipe_all_p1_result.fwd_wbb = p1_fwd ? trk_pipe_cam_tail_p1 : '0;
     pipe_all_p1_result.tail    = trk_pipe_cam_tail_p1;
     pipe_all_p1_result.op      = p1_op_q;

@@ -85,6 +85,7 @@ module tb_tag_pipe;
     .trk_pipe_cam_hit_p1      (trk_pipe_cam_hit_p1),
     .trk_pipe_cam_tail_p1     (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1      (trk_pipe_cam_fwd_p1),
+    .trk_pipe_stale_p1        (1'b0),
     .pipe_trk_rec_id          (pipe_trk_rec_id),
     .trk_pipe_rec             (trk_pipe_rec),
     .trk_pipe_own             (trk_pipe_own),
@@ -632,12 +633,15 @@ module tb_tag_pipe;
         e.plan.repass = 1'b1;
         e.flow = "repass_sf";
       end else begin
+        bit fwd_take;
         from_llc = (lw >= 0) && !owner && (kind != "upgrade");
+        // The owner and an LLC hit supply the line ahead of a forwarding WBB
+        fwd_take = p.fwd && (kind != "upgrade") && !owner && (lw < 0);
         poison = (kind != "upgrade") && !owner &&
-                 ((llc_dmg && lw < 0 && !p.fwd) || (sf_dmg && sw < 0));
+                 ((llc_dmg && lw < 0 && !fwd_take) || (sf_dmg && sw < 0));
         e.plan.wait_compack = 1'b1;
-        e.plan.fwd_valid = p.fwd;
-        e.plan.fwd_wbb = p.fwd ? p.cam_tail : '0;
+        e.plan.fwd_valid = fwd_take;
+        e.plan.fwd_wbb = fwd_take ? p.cam_tail : '0;
 
         if (kind == "upgrade") begin
           e.flow = (others != 0) ? "upgrade_snoop" : "upgrade";
@@ -665,11 +669,11 @@ module tb_tag_pipe;
           e.plan.snoop_op = (kind == "ru") ? NB_SNP_INVALIDATE : NB_SNP_SHARED;
           e.plan.grant_c4 = from_llc;
           e.plan.force_poison = poison;
-          by_hit = (kind == "rs") && from_llc && !p.fwd && !poison;
+          by_hit = (kind == "rs") && from_llc && !poison;
           e.plan.dat_by_hit = by_hit;
           e.plan.send_dat = !by_hit;
-          e.plan.bank_read = from_llc && !by_hit && !p.fwd;
-          e.plan.mem_read = (lw < 0) && !p.fwd;
+          e.plan.bank_read = from_llc && !by_hit;
+          e.plan.mem_read = (lw < 0) && !fwd_take;
           if (from_llc) begin
             e.llc_after[lw].rrpv = 2'd0;
             e.llc_after[lw].cls  = NB_CLASS_C4;
@@ -691,7 +695,7 @@ module tb_tag_pipe;
             e.bank0.op = NB_BANK_READ_BUF;
             e.bank0.way = 4'(lw);
             e.flow = {kind, "_hit_buf"};
-          end else if (p.fwd) begin
+          end else if (fwd_take) begin
             e.flow = {kind, "_fwd"};
           end else begin
             e.flow = {kind, "_miss"};
@@ -898,12 +902,12 @@ module tb_tag_pipe;
 
     if (wait_pass && is_read) e = model_wait(e, llc, sf);
 
-    // Ways the pass's line holds after the write
-    if (allocated) begin
+    // Ways the pass's line holds after the write. A waiting pass holds none.
+    if (!wait_pass && allocated) begin
       e.plan.own_llc = 1'b1;
       e.plan.llc_set = 11'(lset);
       e.plan.llc_way = 4'(alloc_way);
-    end else if (lw >= 0 && e.llc_after[lw].valid) begin
+    end else if (!wait_pass && lw >= 0 && e.llc_after[lw].valid) begin
       e.plan.own_llc = 1'b1;
       e.plan.llc_set = 11'(lset);
       e.plan.llc_way = 4'(lw);
@@ -911,7 +915,7 @@ module tb_tag_pipe;
     begin
       int own_sw;
       own_sw = (is_read && !wait_pass) ? new_sw : sw;
-      if (own_sw >= 0 && e.sf_after[own_sw].valid && e.sf_after[own_sw].tag == stag(line)) begin
+      if (!wait_pass && own_sw >= 0 && e.sf_after[own_sw].valid && e.sf_after[own_sw].tag == stag(line)) begin
         e.plan.own_sf = 1'b1;
         e.plan.sf_set = 12'(sset);
         e.plan.sf_way = 4'(own_sw);
@@ -1287,7 +1291,7 @@ module tb_tag_pipe;
     for (int s = 2; s <= 5; s++) begin
       if (pl[s].valid && pl[s].proceed && lset_of_pass(pl[s]) == lset_of_pass(p)) conflict = 1'b1;
     end
-    can_fwd = op_is_read(p.op.op);
+    can_fwd = (p.op.op == NB_OP_READ_SHARED) || (p.op.op == NB_OP_READ_UNIQUE);
     p.fwd   = 1'b0;
     if (conflict) begin
       want = NB_P1_SQUASH;
