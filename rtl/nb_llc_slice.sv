@@ -205,6 +205,7 @@ module nb_llc_slice
   logic         trk_pipe_cam_hit_p1;
   nb_trk_t      trk_pipe_cam_tail_p1;
   logic         trk_pipe_cam_fwd_p1;
+  logic         trk_pipe_stale_p1;
   nb_trk_t      pipe_trk_rec_id;
   nb_trk_rec_t  trk_pipe_rec;
   nb_trk_own_t  trk_pipe_own[NB_TRACKERS];
@@ -457,6 +458,7 @@ module nb_llc_slice
     .trk_pipe_cam_hit_p1      (trk_pipe_cam_hit_p1),
     .trk_pipe_cam_tail_p1     (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1      (trk_pipe_cam_fwd_p1),
+    .trk_pipe_stale_p1        (trk_pipe_stale_p1),
     .pipe_trk_rec_id          (pipe_trk_rec_id),
     .trk_pipe_rec             (trk_pipe_rec),
     .trk_pipe_own             (trk_pipe_own),
@@ -521,6 +523,7 @@ module nb_llc_slice
     .trk_pipe_cam_hit_p1       (trk_pipe_cam_hit_p1),
     .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
+    .trk_pipe_stale_p1         (trk_pipe_stale_p1),
     .pipe_trk_rec_id           (pipe_trk_rec_id),
     .trk_pipe_rec              (trk_pipe_rec),
     .trk_pipe_own              (trk_pipe_own),

@@ -54,6 +54,7 @@ module nb_trackers
     output logic          trk_pipe_cam_hit_p1,
     output nb_trk_t       trk_pipe_cam_tail_p1,
     output logic          trk_pipe_cam_fwd_p1,
+    output logic          trk_pipe_stale_p1,
     input  nb_trk_t       pipe_trk_rec_id,
     output nb_trk_rec_t   trk_pipe_rec,
     output nb_trk_own_t   trk_pipe_own             [NB_TRACKERS],
@@ -125,6 +126,8 @@ module nb_trackers
   nb_trk_vec_t     fwd_hold;
   nb_trk_t         fwd_src         [NB_TRACKERS];
   nb_trk_vec_t     fwd_release;
+  nb_trk_vec_t     passed;
+  nb_trk_vec_t     trail;
   nb_trk_rec_t     rec             [NB_TRACKERS];
   nb_line_addr_t   line            [NB_TRACKERS];
   nb_trk_vec_t     pass_req;
@@ -165,6 +168,10 @@ module nb_trackers
   nb_trk_vec_t     ev_upd;
   nb_trk_vec_t     ev_p4_alloc;
   nb_trk_vec_t     ev_displace;
+  nb_trk_vec_t     ev_p4_block;
+  nb_trk_vec_t     ev_succ_ins;
+  nb_trk_vec_t     ev_trail_set;
+  nb_trk_vec_t     ev_trail_clr;
   nb_trk_vec_t     ev_unblock;
   nb_trk_vec_t     ev_snp_sent;
   nb_trk_vec_t     ev_answer;
@@ -212,6 +219,7 @@ module nb_trackers
   // Hazard CAM
 
   nb_trk_vec_t p1_match;
+  nb_trk_vec_t p4_match;
   logic        p4_head_valid;
   nb_trk_t     p4_head;
 
@@ -232,7 +240,8 @@ module nb_trackers
       .p4_line      (pipe_trk_alloc_rec_p4.line),
       .p4_id        (pipe_trk_alloc_id_p4),
       .p4_head_valid(p4_head_valid),
-      .p4_head      (p4_head)
+      .p4_head      (p4_head),
+      .p4_match     (p4_match)
   );
 
   // ---------------------------------------------------------------------
@@ -279,6 +288,9 @@ module nb_trackers
   assign ev_p1_fwd        = nb_trk_decode(p1_fwd, p1_id_q);
   assign ev_pin           = nb_trk_decode(p1_fwd, p1_fwd_wbb);
   assign ev_succ_p1       = nb_trk_decode(p1_link_new, p1_tail) | ev_pin;
+
+  // A re-pass must still head its chain, else P1 turns it into a bubble
+  assign trk_pipe_stale_p1 = p1_grant_q && blocked[p1_id_q];
 
   // ---------------------------------------------------------------------
   // Retirement: one MSHR and one WBB per cycle. A tracker whose line is
@@ -365,14 +377,42 @@ module nb_trackers
   assign ev_upd = nb_trk_decode(pipe_trk_upd_valid_p4, pipe_trk_upd_id_p4);
   assign ev_p4_alloc = nb_trk_decode(pipe_trk_alloc_valid_p4, pipe_trk_alloc_id_p4);
 
-  // A tracker created at P4 goes in front of the head of its line. When that
-  // head retires in this very cycle, it goes in front of the head's
-  // successor instead, which then stays blocked.
+  // A tracker created at P4 goes behind the members of its line's chain that
+  // have made their pass (live or draining), and in front of the first one
+  // that has not. Passed members always form the front of a chain, and the
+  // last of them is the one without a passed successor. With none left, it
+  // goes in front of the head, or in front of the head's successor when the
+  // head retires in this very cycle, and that successor then stays blocked.
+  nb_trk_vec_t p4_last_vec;
+  logic        p4_last_valid;
+  nb_trk_t     p4_last;
+  logic        p4_after;
+
+  assign p4_last_vec = p4_match & passed & ~trail & ~retire;
+  assign p4_last_valid = |p4_last_vec;
+  assign p4_last = nb_trk_encode(p4_last_vec);
+  assign p4_after = pipe_trk_alloc_valid_p4 && p4_last_valid;
+
   assign p4_head_retires = p4_head_valid && retire[p4_head];
-  assign p4_front_valid = p4_head_valid && (!p4_head_retires || succ_valid[p4_head]);
-  assign p4_front = p4_head_retires ? succ[p4_head] : p4_head;
-  assign ev_displace = nb_trk_decode(p4_front_valid, p4_front);
+  assign p4_front_valid = p4_after ? succ_valid[p4_last] :
+                                     p4_head_valid && (!p4_head_retires || succ_valid[p4_head]);
+  assign p4_front = p4_after ? succ[p4_last] : p4_head_retires ? succ[p4_head] : p4_head;
+  assign ev_displace = nb_trk_decode(p4_front_valid && !p4_after, p4_front);
   assign ev_succ_p4 = p4_front_valid ? ev_p4_alloc : '0;
+  assign ev_succ_ins = nb_trk_decode(p4_after, p4_last);
+  assign ev_p4_block = p4_after ? ev_p4_alloc : '0;
+
+  // A forwarding read's first plan tells its WBB whether a passed tracker
+  // now follows it
+  logic upd_behind_fwd;
+
+  assign upd_behind_fwd = pipe_trk_upd_valid_p4 && fwd_hold[pipe_trk_upd_id_p4];
+  assign ev_trail_set = ev_succ_ins | nb_trk_decode(
+      upd_behind_fwd && !pipe_trk_upd_plan_p4.repass, fwd_src[pipe_trk_upd_id_p4]
+  );
+  assign ev_trail_clr = nb_trk_decode(
+      upd_behind_fwd && pipe_trk_upd_plan_p4.repass, fwd_src[pipe_trk_upd_id_p4]
+  );
 
   assign ev_release = retire | nb_trk_decode(
       p1_free, p1_id_q
@@ -538,6 +578,11 @@ module nb_trackers
       .p4_rec       (pipe_trk_alloc_rec_p4),
       .p4_plan      (pipe_trk_alloc_plan_p4),
       .displace     (ev_displace),
+      .p4_block     (ev_p4_block),
+      .succ_ins     (ev_succ_ins),
+      .succ_ins_id  (pipe_trk_alloc_id_p4),
+      .trail_set    (ev_trail_set),
+      .trail_clr    (ev_trail_clr),
       .unblock      (ev_unblock),
       .retire_any   (retire_any),
       .retire_recent(retire_recent),
@@ -571,6 +616,8 @@ module nb_trackers
       .fwd_hold     (fwd_hold),
       .fwd_src      (fwd_src),
       .fwd_release  (fwd_release),
+      .passed       (passed),
+      .trail        (trail),
       .rec          (rec),
       .pass_req     (pass_req),
       .pass_op      (pass_op),

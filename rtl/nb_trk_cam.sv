@@ -27,12 +27,12 @@ module nb_trk_cam
     input  nb_line_addr_t p4_line,
     input  nb_trk_t       p4_id,
     output logic          p4_head_valid,
-    output nb_trk_t       p4_head
+    output nb_trk_t       p4_head,
+    output nb_trk_vec_t   p4_match
 );
 
   nb_trk_vec_t p1_equal;
   nb_trk_vec_t p4_equal;
-  nb_trk_vec_t p4_match;
   nb_trk_vec_t p1_tail_vec;
   nb_trk_vec_t p4_head_vec;
 

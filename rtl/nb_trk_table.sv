@@ -42,6 +42,11 @@ module nb_trk_table
     input nb_trk_rec_t  p4_rec,
     input nb_trk_plan_t p4_plan,
     input nb_trk_vec_t  displace,
+    input nb_trk_vec_t  p4_block,
+    input nb_trk_vec_t  succ_ins,
+    input nb_trk_t      succ_ins_id,
+    input nb_trk_vec_t  trail_set,
+    input nb_trk_vec_t  trail_clr,
     input nb_trk_vec_t  unblock,
     input logic         retire_any,
     input logic         retire_recent,
@@ -81,6 +86,8 @@ module nb_trk_table
     output nb_trk_vec_t     fwd_hold,
     output nb_trk_t         fwd_src    [NB_TRACKERS],
     output nb_trk_vec_t     fwd_release,
+    output nb_trk_vec_t     passed,
+    output nb_trk_vec_t     trail,
     output nb_trk_rec_t     rec        [NB_TRACKERS],
     output nb_trk_vec_t     pass_req,
     output nb_pipe_opcode_e pass_op    [NB_TRACKERS],
@@ -119,6 +126,7 @@ module nb_trk_table
   nb_trk_vec_t     fwd_hold_q;
   nb_trk_vec_t     planned_q;
   nb_trk_vec_t     retry_q;
+  nb_trk_vec_t     trail_q;
 
   // Plan fields still needed after the plan arrives
   nb_trk_vec_t     snoop_inv_q;
@@ -271,7 +279,7 @@ module nb_trk_table
   assign want_pass = (ing_ready & data_wait_q) | p1_rearm | (retry_q & {NB_TRACKERS{retire_any}}) |
                      (new_repass & {NB_TRACKERS{retire_recent}}) | cleanup_go | dpass_go;
   assign pend_d = (pass_req_q & ~grant) | waiting_q | want_pass | p1_link;
-  assign blocked_d = (blocked_q & ~unblock) | p1_link | p1_fwd | displace;
+  assign blocked_d = (blocked_q & ~unblock) | p1_link | p1_fwd | displace | p4_block;
 
   // Snoop answers
   assign keep_data = snoop_owner_q | ~Mshr;
@@ -280,11 +288,14 @@ module nb_trk_table
   assign owner_miss = answer & snoop_owner_q & Mshr & {NB_TRACKERS{!answer_msg.has_data}};
 
   // Consumers
-  assign want_rd = Mshr & live & rd_need_q & ~rd_issued_q;
+  // Memory reads and writes wait until the tracker heads its chain, so a
+  // line's writes leave in chain order and a read never passes a write of
+  // a tracker ahead of it
+  assign want_rd = Mshr & live & rd_need_q & ~rd_issued_q & ~blocked_q;
   assign want_copy = Mshr & live & copy_need_q & ~copy_issued_q;
   assign want_dat = Mshr & live & dat_need_q & ~dat_issued_q & data_ready;
   assign want_rsp = live & rsp_need_q & ~rsp_issued_q & data_ready;
-  assign want_wr = live & wr_pend & ~wr_issued_q & data_ready;
+  assign want_wr = live & wr_pend & ~wr_issued_q & data_ready & ~blocked_q;
   assign ack_expect = live & ack_need_q & (dat_by_hit_q | dat_issued_q |
                                            (rsp_issued_q & upgrade_grant));
 
@@ -310,6 +321,7 @@ module nb_trk_table
       fwd_hold_q    <= '0;
       planned_q     <= '0;
       retry_q       <= '0;
+      trail_q       <= '0;
       snoop_inv_q   <= '0;
       snoop_owner_q <= '0;
       grant_m_q     <= '0;
@@ -348,7 +360,8 @@ module nb_trk_table
       blocked_q <= blocked_d & ~clear;
       data_wait_q <= (data_wait_q & ~ing_ready & ~clear) | (ing_alloc & ~ing_notice);
       in_cam_q <= (in_cam_q | p1_enter | p4_alloc) & ~clear;
-      succ_valid_q <= (succ_valid_q | succ_p1 | succ_p4) & ~clear;
+      succ_valid_q <= (succ_valid_q | succ_p1 | succ_p4 | succ_ins) & ~clear;
+      trail_q <= ((trail_q & ~trail_clr) | trail_set) & ~clear;
       pinned_q <= (pin | (pinned_q & ~unpin)) & ~clear;
       fwd_hold_q <= (p1_fwd | (fwd_hold_q & ~fwd_release)) & ~clear;
       planned_q <= ((planned_q & ~plan_load) | (plan_load & ~new_repass)) & ~clear;
@@ -418,6 +431,7 @@ module nb_trk_table
       for (int t = 0; t < NB_TRACKERS; t++) begin
         // Chain and pins
         if (succ_p4[t]) succ_q[t] <= succ_p4_id;
+        else if (succ_ins[t]) succ_q[t] <= succ_ins_id;
         else if (succ_p1[t]) succ_q[t] <= succ_p1_id;
         if (p1_fwd[t]) fwd_src_q[t] <= p1_fwd_wbb;
 
@@ -551,5 +565,7 @@ module nb_trk_table
   assign pinned     = pinned_q;
   assign fwd_hold   = fwd_hold_q;
   assign pass_req   = pass_req_q;
+  assign passed     = in_cam_q & planned_q;
+  assign trail      = trail_q;
 
 endmodule

@@ -61,6 +61,7 @@ module tb_trackers;
   logic                 trk_pipe_cam_hit_p1;
   nb_trk_t              trk_pipe_cam_tail_p1;
   logic                 trk_pipe_cam_fwd_p1;
+  logic                 trk_pipe_stale_p1;
   nb_trk_t              pipe_trk_rec_id;
   nb_trk_rec_t          trk_pipe_rec;
   nb_trk_own_t          trk_pipe_own               [ NB_TRACKERS];
@@ -146,6 +147,7 @@ module tb_trackers;
       .trk_pipe_cam_hit_p1       (trk_pipe_cam_hit_p1),
       .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
       .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
+      .trk_pipe_stale_p1         (trk_pipe_stale_p1),
       .pipe_trk_rec_id           (pipe_trk_rec_id),
       .trk_pipe_rec              (trk_pipe_rec),
       .trk_pipe_own              (trk_pipe_own),
@@ -405,12 +407,26 @@ module tb_trackers;
       return live(t) && m[t].rsp_need && !m[t].rsp_issued && data_ready(t);
     endfunction
 
+    // Memory reads and writes go only from the head of a chain
     function bit want_wr(int t);
-      return live(t) && wr_pend(t) && !m[t].wr_issued && data_ready(t);
+      return live(t) && wr_pend(t) && !m[t].wr_issued && data_ready(t) && !blocked(t);
     endfunction
 
     function bit want_rd(int t);
-      return t < NB_MSHRS && live(t) && m[t].rd_need && !m[t].rd_issued;
+      return t < NB_MSHRS && live(t) && m[t].rd_need && !m[t].rd_issued && !blocked(t);
+    endfunction
+
+    function bit passed(int t);
+      return m[t].in_cam && m[t].planned;
+    endfunction
+
+    // Place of a tracker created at P4: behind the members that have made
+    // their pass, in front of the first one that has not
+    function int insert_at(int li);
+      int k;
+      k = 0;
+      while (k < chain[li].size() && passed(chain[li][k])) k++;
+      return k;
     endfunction
 
     function bit want_copy(int t);
@@ -556,6 +572,8 @@ module tb_trackers;
   int            fwd_total;
   int            link_total;
   int            displace_total;
+  int            behind_total;
+  int            stale_total;
   int            front_retire_total;
   int            rearm_total;
   int            retry_total;
@@ -670,12 +688,13 @@ module tb_trackers;
   endfunction
 
   // A retry is given only while several other trackers are busy, so one of
-  // them retires and wakes it
+  // them retires and wakes it. Only a first pass waits for a way, because
+  // cleanup and data passes never take a victim.
   function automatic bit may_repass(int t);
     int others;
     others = 0;
     for (int u = 0; u < NB_TRACKERS; u++) if (u != t && md.m[u].busy && !md.m[u].retry) others++;
-    return !k_draining && others >= 3 && tb_util::chance(k_repass);
+    return !k_draining && !md.m[t].planned && others >= 3 && tb_util::chance(k_repass);
   endfunction
 
   function automatic nb_trk_plan_t plan_miss();
@@ -1459,9 +1478,18 @@ module tb_trackers;
                     ));
     end
 
+    // A pass of a tracker that no longer heads its chain is flagged stale
+    if (trk_pipe_stale_p1 !== (!op.is_alloc && md.blocked(op.trk))) begin
+      tb_util::fail($sformatf("P1 stale flag %0b for %0d, model %0b", trk_pipe_stale_p1, op.trk,
+                              !op.is_alloc && md.blocked(op.trk)));
+    end
+
     p1_fwd_now  = 1'b0;
     p1_tail_now = exp_tail;
-    if (set_conflict(op.line) || (k_random && tb_util::chance(k_squash))) begin
+    if (op.repass && trk_pipe_stale_p1) begin
+      p1_outcome_now = NB_P1_SQUASH;
+      stale_total++;
+    end else if (set_conflict(op.line) || (k_random && tb_util::chance(k_squash))) begin
       p1_outcome_now = NB_P1_SQUASH;
     end else if (op.repass) begin
       p1_outcome_now = NB_P1_PROCEED;
@@ -1852,8 +1880,13 @@ module tb_trackers;
       md.m[alloc_id_now].rec        = alloc_rec_now;
       md.m[alloc_id_now].pass_op    = alloc_rec_now.op;
       m_plan_load(alloc_id_now, alloc_plan_now, recent);
-      if (md.chain[li].size() > 0) displace_total++;
-      md.chain[li].push_front(alloc_id_now);
+      begin
+        int k;
+        k = md.insert_at(li);
+        if (k < md.chain[li].size()) displace_total++;
+        if (k > 0) behind_total++;
+        md.chain[li].insert(k, alloc_id_now);
+      end
     end
     if (spare_free_now) md.clear(spare_free_id_now);
 
@@ -2424,6 +2457,8 @@ module tb_trackers;
     fwd_total          = 0;
     link_total         = 0;
     displace_total     = 0;
+    behind_total       = 0;
+    stale_total        = 0;
     front_retire_total = 0;
     rearm_total        = 0;
     retry_total        = 0;
@@ -2453,8 +2488,10 @@ module tb_trackers;
              retired_total, fwd_total, link_total, displace_total, cleanup_passes, retry_total);
     $display("squashed passes %0d, SNPs %0d, P4 insertions in front of a retiring head %0d",
              rearm_total, snps_sent, front_retire_total);
+    $display("P4 insertions behind passed trackers %0d, stale re-passes %0d", behind_total,
+             stale_total);
     if (fwd_total == 0 || link_total == 0 || displace_total == 0 || cleanup_passes == 0 ||
-        retry_total == 0 || rearm_total == 0 || front_retire_total == 0) begin
+        retry_total == 0 || rearm_total == 0 || front_retire_total == 0 || behind_total == 0) begin
       tb_util::fail("the random streams missed a case they are meant to reach");
     end
     finish_test();
