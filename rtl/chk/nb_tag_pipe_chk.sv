@@ -11,6 +11,9 @@ module nb_tag_pipe_chk
   input logic               arb_pipe_valid_p0,
   input nb_pipe_op_t        arb_pipe_op_p0,
   input logic               pipe_all_init_done,
+  input logic               pipe_all_p1_valid,
+  input nb_p1_result_t      pipe_all_p1_result,
+  input logic               trk_pipe_stale_p1,
   input logic               pipe_arb_port_busy      [NB_BANKS],
   input logic               p2_valid_q,
   input logic               p3_valid_q,
@@ -173,6 +176,31 @@ module nb_tag_pipe_chk
       (pipe_trk_upd_plan_p4.sf_set == nb_sf_set_of(
       p4_op_q.line, LLC_SETS
   )) && (pipe_trk_upd_plan_p4.sf_way < nb_sf_way_t'(NB_SF_WAYS)));
+
+  // A re-pass that no longer heads its chain becomes a bubble
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_all_p1_valid && pipe_all_p1_result.op.repass && trk_pipe_stale_p1) |->
+      (pipe_all_p1_result.outcome == NB_P1_SQUASH));
+
+  // Only ReadShared and ReadUnique forward
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_all_p1_valid && pipe_all_p1_result.fwd) |->
+      (pipe_all_p1_result.outcome == NB_P1_PROCEED) &&
+      ((pipe_all_p1_result.op.op == NB_OP_READ_SHARED) ||
+       (pipe_all_p1_result.op.op == NB_OP_READ_UNIQUE)));
+
+  // The owner and an LLC hit supply the line ahead of a forwarding WBB, so
+  // a plan that keeps its forward has no other data source
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.fwd_valid) |->
+      !p4_look_q.owner && !p4_look_q.llc_hit && !pipe_trk_upd_plan_p4.snoop_owner &&
+      !pipe_trk_upd_plan_p4.bank_read && !pipe_trk_upd_plan_p4.dat_by_hit &&
+      !pipe_trk_upd_plan_p4.mem_read);
+
+  // A waiting pass records no way, so only live trackers make ways busy
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.repass) |->
+      !pipe_trk_upd_plan_p4.own_llc && !pipe_trk_upd_plan_p4.own_sf);
 
   // Atomics, I/O, maintenance and scrub passes have no decision table here
   assert property (@(posedge clk) disable iff (!rst_n) p4_valid_q |-> op_supported(

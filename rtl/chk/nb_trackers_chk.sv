@@ -83,6 +83,8 @@ module nb_trackers_chk
     input nb_trk_vec_t   pass_req,
     input nb_trk_vec_t   retire,
     input nb_trk_vec_t   data_ready,
+    input nb_trk_vec_t   passed,
+    input nb_trk_own_t   own       [NB_TRACKERS],
     input logic          p1_alloc_q,
     input logic          p1_grant_q,
     input nb_trk_t       p1_id_q,
@@ -268,6 +270,88 @@ module nb_trackers_chk
 
   a_line_rule :
   assert property (@(posedge clk) disable iff (!rst_n) line_rule_ok);
+
+  // ---------------------------------------------------------------------
+  // Order inside a chain. Trackers that made their pass (live or draining)
+  // form the front of their chain, so none waits to pass ahead of one that
+  // did. A tracker created at P4 goes behind all of them, so right after its
+  // creation it has no passed successor.
+
+  logic    front_ok;
+  logic    p4_new_q;
+  nb_trk_t p4_new_id_q;
+
+  always_comb begin
+    front_ok = 1'b1;
+    for (int t = 0; t < NB_TRACKERS; t++) begin
+      if (busy[t] && in_cam[t] && succ_valid[t] && passed[succ[t]] && !passed[t]) front_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_new_q    <= 1'b0;
+      p4_new_id_q <= '0;
+    end else begin
+      p4_new_q    <= pipe_trk_alloc_valid_p4;
+      p4_new_id_q <= pipe_trk_alloc_id_p4;
+    end
+  end
+
+  a_passed_in_front :
+  assert property (@(posedge clk) disable iff (!rst_n) front_ok);
+  a_p4_behind_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p4_new_q && succ_valid[p4_new_id_q] |-> !passed[succ[p4_new_id_q]]);
+
+  // A re-pass proceeds from P1 only while its tracker heads its chain
+  a_repass_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pipe_all_p1_valid && p1_grant_q && in_cam[p1_id_q] &&
+    pipe_all_p1_result.outcome == NB_P1_PROCEED |-> !blocked[p1_id_q]);
+
+  // Memory writes of a line leave in chain order: a request reaches the
+  // memory port only from the head of its chain, and the port keeps the
+  // order of one line's writes. Reads wait the same way.
+  a_mem_write_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_wr_valid |-> !blocked[trk_mem_wr.trk]);
+  a_mem_read_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_mem_rd_valid |-> !blocked[trk_mem_rd.trk]);
+
+  // A read that drops its forward releases the WBB with that plan
+  nb_trk_t     fwd_drop_wbb_q;
+  logic        fwd_drop_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_drop_valid_q <= 1'b0;
+      fwd_drop_wbb_q   <= '0;
+    end else begin
+      fwd_drop_valid_q <= pipe_trk_upd_valid_p4 && fwd_hold[pipe_trk_upd_id_p4] &&
+                          !pipe_trk_upd_plan_p4.fwd_valid;
+      fwd_drop_wbb_q   <= fwd_src[pipe_trk_upd_id_p4];
+    end
+  end
+
+  a_fwd_drop_unpins :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fwd_drop_valid_q |-> !pinned[fwd_drop_wbb_q]);
+
+  // Forwarding only from the tail WBB of the line, its pass done and its
+  // data in place
+  a_fwd_from_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p1_fwd |-> !succ_valid[pipe_all_p1_result.fwd_wbb] && passed[pipe_all_p1_result.fwd_wbb] &&
+               data_ready[pipe_all_p1_result.fwd_wbb] && !in_pipe[pipe_all_p1_result.fwd_wbb]);
+
+  // A way is busy only while a live tracker that made its pass records it
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_own
+    a_own_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      own[t].own_llc || own[t].own_sf |-> busy[t] && !spare[t] && passed[t]);
+  end
   a_chain :
   assert property (@(posedge clk) disable iff (!rst_n) chain_ok);
   a_one_head :
