@@ -91,11 +91,25 @@ is valid. The pipe then broadcasts the outcome (``pipe_all_p1_result``):
   MSHR and spare are freed. A tracker's pass request stays set.
 * link when the CAM hits a tail that cannot forward. The new tracker waits
   behind the tail and its request leaves the ingress entry.
-* proceed otherwise, with ``fwd`` set when the tail can forward.
+* proceed otherwise, with ``fwd`` set when the tail can forward and the
+  operation is a ReadShared or ReadUnique. P4 drops the forward when the
+  owner or an LLC hit supplies the line, and that plan releases the WBB.
 
 Operations with ``op.repass`` set are already in the CAM and skip the link.
+Such a re-pass is squashed instead when its tracker is blocked
+(``trk_pipe_stale_p1``), because a tracker created at P4 was put in front of
+it after P0 picked it. It then waits to be woken again.
 A linked or squashed operation leaves the pipe at P1, so its spare WBB is
 freed and the arbiter takes back its credits there.
+
+A tracker created at P4 goes behind the trackers of its line that have made
+their pass (live or draining) and in front of the first one that has not.
+Those that have passed always form the front of a chain, so the table keeps
+one bit per tracker (``trail``) that says whether its successor has passed,
+and the CAM's P4 port picks the passed member without it. When no passed
+member is left, the new tracker goes in front of the head. A tracker asks the
+memory port for a read or a write only while it heads its chain, so the
+writes of one line reach the write-pending table in chain order.
 
 A retiring tracker wakes its successor, which sets its pass request with
 ``in_cam`` set. For a forwarding read the read is linked behind the WBB but
@@ -107,7 +121,9 @@ Busy ways
 ~~~~~~~~~
 
 Every tracker exports the LLC and SF ways it owns (``trk_pipe_own``,
-``nb_trk_own_t``), set from its plan at P4 and cleared at retirement. P2
+``nb_trk_own_t``), set from its plan at P4 and cleared at retirement. A
+waiting plan (``repass``) sets none, so a way is busy only while a tracker
+that has made its pass records it. P2
 compares the pass's sets with all 80 and registers two masks for P3. LLC and
 SF victim choice skip busy ways. When every candidate is busy, the plan asks
 for a retry (``plan.repass``), and the tracker asks for its pass again only

@@ -213,6 +213,58 @@ fix the counterexamples below.
 #. A ReadShared, ReadUnique or atomic from a core that is already in
    presence is a protocol error. It never happened in the models.
 
+Where the rules sit in the RTL
+------------------------------
+
+Rules 1 to 4, 6 and 7 are in the trackers, the tag pipeline and the memory
+port. Each has a concurrent assertion in the checker named below, which every
+simulation with the checkers bound runs. The unit testbench of the trackers
+(``tb_trackers``) keeps its own model of the chains and checks the DUT
+against it cycle by cycle, including the place of every tracker created at
+P4 and the rule that reads and writes go only from the head of a chain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Rule
+     - RTL
+     - Assertions
+   * - 1
+     - ``nb_trackers``: a tracker created at P4 goes behind the last member
+       of its line's chain that has made its pass (``passed`` and ``trail``
+       in ``nb_trk_table``), and is blocked there. With no such member it
+       goes in front of the head, as before.
+     - ``a_passed_in_front``, ``a_p4_behind_passed`` (``nb_trackers_chk``)
+   * - 2
+     - ``nb_trk_table``: a tracker asks the memory port for a write, and for
+       a read, only while it heads its chain. ``nb_mem_wr`` keeps the
+       acceptance order of one line's writes.
+     - ``a_mem_write_head``, ``a_mem_read_head`` (``nb_trackers_chk``), and
+       the per-line AW order check of ``nb_mem_port_chk``
+   * - 3
+     - ``nb_tag_pipe`` P1: a re-pass whose tracker is blocked
+       (``trk_pipe_stale_p1``, a registered bit read by the registered
+       tracker ID) is squashed and waits to be woken again
+     - ``a_repass_heads`` (``nb_trackers_chk``), the stale-squash property
+       of ``nb_tag_pipe_chk``
+   * - 4
+     - ``nb_decide``: the forward is kept only when no owner and no LLC hit
+       supplies the line. The plan without ``fwd_valid`` releases the pin.
+     - the single-source property of ``nb_tag_pipe_chk``,
+       ``a_fwd_drop_unpins`` (``nb_trackers_chk``)
+   * - 6
+     - ``nb_tag_pipe`` P1 forwards only ReadShared and ReadUnique.
+       ``nb_trk_table`` offers a WBB as a source only as the tail of its
+       chain with its pass done and data valid.
+     - ``a_fwd_from_tail`` (``nb_trackers_chk``), the forwarding-operation
+       property of ``nb_tag_pipe_chk``
+   * - 7
+     - ``nb_decide``: a waiting pass (``repass``) records no way, so only a
+       tracker that has made its pass makes a way busy
+     - ``a_own_live`` (``nb_trackers_chk``), the waiting-pass property of
+       ``nb_tag_pipe_chk``
+
 Counterexamples and tests
 =========================
 
