@@ -44,7 +44,12 @@ module nb_line_buf_chk
     input logic      io_lb_rd_valid,
     input logic      lb_io_rd_ready,
     input nb_lb_rd_t io_lb_rd,
-    input logic      array_we         [       3]
+    input logic      array_we         [       3],
+    input logic [6:0] array_waddr     [       3],
+    input logic      array_wpoison    [       3],
+    input logic      array_re         [       3],
+    input logic [6:0] array_raddr     [       3],
+    input logic      array_rpoison    [       3]
 );
 
   function automatic int array_of(nb_trk_t trk);
@@ -90,6 +95,42 @@ module nb_line_buf_chk
   for (genvar a = 0; a < 3; a++) begin : g_array
     assert property (@(posedge clk) disable iff (!rst_n) writes[a] <= 1);
     assert property (@(posedge clk) disable iff (!rst_n) writes[a] == 1 |-> array_we[a]);
+  end
+
+  // Every row read has been written, and its poison bit reads back as
+  // written. A stale or never-written poison bit would show up here before it
+  // reaches a port. The arrays keep their contents through a reset, and so
+  // does this shadow, which starts empty at time zero only.
+  for (genvar a = 0; a < 3; a++) begin : g_shadow
+    logic [127:0] written_q = '0;
+    logic [127:0] poison_q;
+    logic         read_q;
+    logic         read_written_q;
+    logic         read_poison_q;
+
+    always_ff @(posedge clk) begin
+      if (array_we[a]) written_q[array_waddr[a]] <= 1'b1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= array_re[a];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (array_we[a]) poison_q[array_waddr[a]] <= array_wpoison[a];
+      if (array_re[a]) begin
+        read_written_q <= written_q[array_raddr[a]];
+        read_poison_q  <= poison_q[array_raddr[a]];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) array_re[a] |-> written_q[array_raddr[a]]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_q && read_written_q |-> array_rpoison[a] == read_poison_q);
   end
 
   // The ingress presents a beat only while its ready is high
@@ -220,5 +261,10 @@ bind nb_line_buf nb_line_buf_chk u_chk (
     .io_lb_rd_valid   (io_lb_rd_valid),
     .lb_io_rd_ready   (lb_io_rd_ready),
     .io_lb_rd         (io_lb_rd),
-    .array_we         (array_we)
+    .array_we         (array_we),
+    .array_waddr      (array_waddr),
+    .array_wpoison    (array_wpoison),
+    .array_re         (array_re),
+    .array_raddr      (array_raddr),
+    .array_rpoison    (array_rpoison)
 );
