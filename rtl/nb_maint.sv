@@ -329,7 +329,7 @@ module nb_maint
             end
             if (!pass_due && !wait_p1_q && !p1_mine) begin
               unique case (job_q)
-                JOB_RANGE: step_q <= STEP_DRAIN;
+                JOB_RANGE: if (range_end) step_q <= STEP_DRAIN;
                 JOB_DAMAGE: step_q <= STEP_SETTLE;
                 JOB_FLUSH, JOB_RECLAIM: begin
                   if (!sf_phase_q && slot_end) step_q <= STEP_SETTLE;
