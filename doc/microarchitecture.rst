@@ -612,3 +612,36 @@ Signal                          Type                   From, to     Meaning
 ``learn_reg_hit``               logic                  regs         learning block address mapped, registered
 ``learn_reg_rdata``             logic [31:0]           regs         learning block read data, registered
 ==============================  =====================  ===========  ==================================================
+
+Partitions, maintenance and scrubbing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Types are in ``rtl/nb_maint_pkg.sv``.
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``reg_part_mask[P]``            nb_way_mask_t          regs,pipe    way mask of each partition
+``reg_part_limit[P]``           nb_part_count_t        regs,pipe    occupancy limit of each partition
+``part_reg_occ[P]``             nb_part_count_t        pipe,regs    live occupancy of each partition
+``reg_maint_cmd_valid``         logic                  regs,maint   an accepted ``NB_MAINT_CMD`` write
+``reg_maint_cmd``               nb_maint_cmd_t         regs,maint   opcode, range and set/way operands
+``reg_maint_reclaim_valid``     logic                  regs,maint   a mask or limit write narrowed partitions
+``reg_maint_reclaim_part``      nb_part_mask_t         regs,maint   those partitions
+``reg_maint_damage_clear``      logic                  regs,maint   ``NB_DAMAGE_CTRL.CLEAR`` written
+``reg_maint_mshr_cap``          logic [5:0]            regs,maint   ``NB_MSHR_CAPS.MAINT_CAP``
+``maint_reg_*_busy``            logic                  maint,regs   command, flush, reclaim and clear status
+``maint_reg_*_done``            logic                  maint,regs   one-cycle done pulses
+``maint_arb_valid``             logic                  maint,arb    a pass is offered (a flop)
+``maint_arb_pass``              nb_maint_pass_t        maint,arb    opcode, kind, line or set, way, needs a spare
+``arb_maint_issue_p0``          logic                  arb,maint    the pass issued
+``scrub_arb_valid``             logic                  scrub,arb    a scrub pass is offered
+``scrub_arb_pass``              nb_maint_pass_t        scrub,arb
+``arb_scrub_issue_p0``          logic                  arb,scrub
+``pipe_maint_valid_p5``         logic                  pipe,maint   report of a set/way pass
+``pipe_maint_p5``               nb_maint_p4_t          pipe,maint   way busy, SF row valid and busy ways and lines
+``maint_pipe_flush_active``     logic                  maint,pipe   flush rule in force
+``maint_pipe_reclaim_part``     nb_part_mask_t         maint,pipe   partitions of the running reclaim walk
+``maint_pipe_recount_start``    logic                  maint,pipe   an LLC walk starts, recount from zero
+``maint_pipe_recount_commit``   logic                  maint,pipe   the walk ended clean, the recount replaces the counts
+==============================  =====================  ===========  ==================================================
