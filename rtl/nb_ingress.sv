@@ -84,7 +84,6 @@ module nb_ingress
   // REQ entries
   // ---------------------------------------------------------------------------
 
-  nb_req_msg_t req_entry_q   [NB_CORES][EntriesPerCore];
   logic [1:0]  req_count_q   [NB_CORES];
   logic        req_head_q    [NB_CORES];
   logic        req_inflight_q[NB_CORES];
@@ -111,6 +110,10 @@ module nb_ingress
     logic settle;
     logic tail;
 
+    // Each core keeps its entries in flops of its own. One array over all
+    // cores would be inferred as a single memory past the flow's size limit.
+    nb_req_msg_t [EntriesPerCore-1:0] req_entry_q;
+
     assign push   = req_accept && !req_overflow && (l2_slice_req_msg.core == nb_core_t'(core));
     assign pop    = p1_core_pop && (p1_core == nb_core_t'(core));
     assign settle = p1_core_valid && (p1_core == nb_core_t'(core));
@@ -120,7 +123,7 @@ module nb_ingress
     // Entry storage
     always_ff @(posedge clk) begin
       if (push) begin
-        req_entry_q[core][tail] <= l2_slice_req_msg;
+        req_entry_q[tail] <= l2_slice_req_msg;
       end
     end
 
@@ -144,7 +147,7 @@ module nb_ingress
     end
 
     assign ing_arb_req_valid[core] = (req_count_q[core] != '0) && !req_inflight_q[core];
-    assign ing_arb_req_msg[core]   = req_entry_q[core][req_head_q[core]];
+    assign ing_arb_req_msg[core]   = req_entry_q[req_head_q[core]];
   end
 
   // Credit return, one per cycle because P1 settles one operation per cycle
