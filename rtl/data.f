@@ -8,6 +8,7 @@ rtl/asap7/fakeregfile_64x64.sv
 rtl/asap7/fakeregfile_32x46.sv
 rtl/nb_ecc_pkg.sv
 rtl/nb_ram_sp.sv
+rtl/nb_ram_sp_staged.sv
 rtl/nb_ram_1r1w.sv
 rtl/nb_rst_sync.sv
 rtl/nb_fifo_2in.sv

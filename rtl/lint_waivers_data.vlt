@@ -9,3 +9,6 @@ lint_off -rule UNUSEDSIGNAL -file "*nb_line_buf_chk.sv"
 // it only as an asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*nb_data_array.sv" -match "*rst_n*"
 lint_off -rule SYNCASYNCNET -file "*nb_line_buf.sv" -match "*rst_n*"
+// The staged RAM's group size shapes only the synthesized tiling, so the
+// simulation model does not read it.
+lint_off -rule UNUSEDPARAM -file "*nb_ram_sp_staged.sv" -match "*GROUP_ROWS*"

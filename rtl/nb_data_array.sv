@@ -50,11 +50,12 @@ module nb_data_array
     logic [NB_ECC_BEAT_W-1:0] bank_ram_wdata;
     logic [NB_ECC_BEAT_W-1:0] ram_bank_rdata;
 
-    nb_ram_sp #(
+    nb_ram_sp_staged #(
         .DEPTH(RAM_DEPTH),
         .WIDTH(NB_ECC_BEAT_W)
     ) u_data_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (bank_ram_en),
         .we   (bank_ram_we),
         .addr (bank_ram_addr),

@@ -1,6 +1,7 @@
 // One data bank: the in-order operation queue and the port sequencer of its RAM.
-// Reads take the port for two cycles and their beats pass SECDED before they
-// leave for the egress or a line buffer. Writes fetch their beats from the
+// Reads take the port for two cycles, come back from the staged RAM three
+// cycles later and pass SECDED before they leave for the egress or a line
+// buffer. Writes fetch their beats from the
 // line buffer ahead of time, so a write at the head also takes only two
 // cycles. Every beat with an error is repaired by a scrub of its line that
 // goes ahead of the queue, and later operations on that line wait for it.
@@ -57,7 +58,12 @@ module nb_data_bank
 );
 
   localparam int unsigned ROW_USED_W = $clog2(LLC_SETS / NB_BANKS);
-  localparam int unsigned HISTORY = 4;
+
+  // Read latency of nb_ram_sp_staged, and how far back a read can still
+  // order a repair (its second beat reaches the SECDED stage one cycle after
+  // the RAM returns it)
+  localparam int unsigned RAM_LATENCY = 3;
+  localparam int unsigned HISTORY = RAM_LATENCY + 2;
 
   typedef logic [NB_LLC_ROW_W-1:0] nb_bank_row_t;
 
@@ -99,9 +105,10 @@ module nb_data_bank
   typedef enum logic [2:0] {
     SCRUB_IDLE   = 3'd0,
     SCRUB_READ1  = 3'd1,
-    SCRUB_WAIT   = 3'd2,
-    SCRUB_WRITE0 = 3'd3,
-    SCRUB_WRITE1 = 3'd4
+    SCRUB_WAIT0  = 3'd2,
+    SCRUB_WAIT1  = 3'd3,
+    SCRUB_WRITE0 = 3'd4,
+    SCRUB_WRITE1 = 3'd5
   } nb_scrub_step_e;
 
   // Operations for this bank
@@ -396,88 +403,87 @@ module nb_data_bank
     end
   end
 
-  // Read pipeline: RAM output, SECDED, output register
-  logic                                    s1_valid_q;
-  logic                                    s2_valid_q;
-  logic                                    s3_valid_q;
-  nb_bank_beat_t                           s1_beat_q;
-  nb_bank_beat_t                           s2_beat_q;
-  nb_bank_beat_t                           s3_beat_q;
-  logic                [NB_ECC_BEAT_W-1:0] s2_row_q;
-  nb_ecc_beat_result_t                     s3_result_q;
-  logic                                    s3_read;
-  logic                                    s3_error;
-  logic                                    first_error_q;
+  // Read pipeline: the staged RAM, then SECDED into the result register
+  logic                ram_valid_q    [1:RAM_LATENCY];
+  nb_bank_beat_t       ram_beat_q     [1:RAM_LATENCY];
+  logic                result_valid_q;
+  nb_bank_beat_t       result_beat_q;
+  nb_ecc_beat_result_t result_q;
+  logic                result_read;
+  logic                result_error;
+  logic                first_error_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-      first_error_q <= 1'b0;
+      ram_valid_q    <= '{default: 1'b0};
+      result_valid_q <= 1'b0;
+      first_error_q  <= 1'b0;
     end else begin
-      s1_valid_q <= read_issue;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
-      first_error_q <= s3_read && !s3_beat_q.beat && s3_error;
+      ram_valid_q[1] <= read_issue;
+      for (int k = 2; k <= RAM_LATENCY; k++) begin
+        ram_valid_q[k] <= ram_valid_q[k-1];
+      end
+      result_valid_q <= ram_valid_q[RAM_LATENCY];
+      first_error_q  <= result_read && !result_beat_q.beat && result_error;
     end
   end
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
-      s1_beat_q <= read_beat;
+      ram_beat_q[1] <= read_beat;
     end
-    if (s1_valid_q) begin
-      s2_beat_q <= s1_beat_q;
-      s2_row_q  <= ram_bank_rdata;
+    for (int k = 2; k <= RAM_LATENCY; k++) begin
+      if (ram_valid_q[k-1]) begin
+        ram_beat_q[k] <= ram_beat_q[k-1];
+      end
     end
-    if (s2_valid_q) begin
-      s3_beat_q   <= s2_beat_q;
-      s3_result_q <= nb_ecc_decode_beat(s2_row_q);
+    if (ram_valid_q[RAM_LATENCY]) begin
+      result_beat_q <= ram_beat_q[RAM_LATENCY];
+      result_q      <= nb_ecc_decode_beat(ram_bank_rdata);
     end
   end
 
-  assign s3_read = s3_valid_q && (s3_beat_q.op == NB_BANK_READ_EGRESS || s3_beat_q.op == NB_BANK_READ_BUF);
-  assign s3_error = s3_result_q.ce_words != '0 || s3_result_q.de_words != '0;
+  assign result_read = result_valid_q && (result_beat_q.op == NB_BANK_READ_EGRESS || result_beat_q.op == NB_BANK_READ_BUF);
+  assign result_error = result_q.ce_words != '0 || result_q.de_words != '0;
 
   // Outputs
-  assign dat_egr_valid = s3_valid_q && s3_beat_q.op == NB_BANK_READ_EGRESS;
-  assign dat_egr_msg.core = s3_beat_q.hdr.core;
-  assign dat_egr_msg.txn = s3_beat_q.hdr.txn;
-  assign dat_egr_msg.trk = s3_beat_q.hdr.trk;
-  assign dat_egr_msg.op = s3_beat_q.hdr.op;
-  assign dat_egr_msg.state = s3_beat_q.hdr.state;
-  assign dat_egr_msg.c4 = s3_beat_q.hdr.c4;
-  assign dat_egr_msg.data = s3_result_q.data;
-  assign dat_egr_msg.poison = s3_result_q.poison;
-  assign dat_egr_msg.last = s3_beat_q.beat;
+  assign dat_egr_valid = result_valid_q && result_beat_q.op == NB_BANK_READ_EGRESS;
+  assign dat_egr_msg.core = result_beat_q.hdr.core;
+  assign dat_egr_msg.txn = result_beat_q.hdr.txn;
+  assign dat_egr_msg.trk = result_beat_q.hdr.trk;
+  assign dat_egr_msg.op = result_beat_q.hdr.op;
+  assign dat_egr_msg.state = result_beat_q.hdr.state;
+  assign dat_egr_msg.c4 = result_beat_q.hdr.c4;
+  assign dat_egr_msg.data = result_q.data;
+  assign dat_egr_msg.poison = result_q.poison;
+  assign dat_egr_msg.last = result_beat_q.beat;
 
-  assign dat_lb_fill_valid = s3_valid_q && s3_beat_q.op == NB_BANK_READ_BUF;
-  assign dat_lb_fill.trk = s3_beat_q.trk;
-  assign dat_lb_fill.beat = s3_beat_q.beat;
-  assign dat_lb_fill.data = s3_result_q.data;
-  assign dat_lb_fill.poison = s3_result_q.poison;
+  assign dat_lb_fill_valid = result_valid_q && result_beat_q.op == NB_BANK_READ_BUF;
+  assign dat_lb_fill.trk = result_beat_q.trk;
+  assign dat_lb_fill.beat = result_beat_q.beat;
+  assign dat_lb_fill.data = result_q.data;
+  assign dat_lb_fill.poison = result_q.poison;
 
-  assign dat_reg_err_valid = s3_valid_q && s3_beat_q.report && s3_error;
-  assign dat_reg_err.kind = s3_result_q.de_words != '0 ? NB_ERR_DATA_UE : NB_ERR_DATA_CE;
-  assign dat_reg_err.line = NB_LINE_ADDR_W'({s3_beat_q.loc.row, nb_bank_t'(BANK)});
+  assign dat_reg_err_valid = result_valid_q && result_beat_q.report && result_error;
+  assign dat_reg_err.kind = result_q.de_words != '0 ? NB_ERR_DATA_UE : NB_ERR_DATA_CE;
+  assign dat_reg_err.line = NB_LINE_ADDR_W'({result_beat_q.loc.row, nb_bank_t'(BANK)});
   assign dat_reg_err.bank = nb_bank_t'(BANK);
-  assign dat_reg_err.row = NB_SF_ROW_W'(s3_beat_q.loc.row);
-  assign dat_reg_err.way = s3_beat_q.loc.way;
-  assign dat_reg_err_ce_words = s3_result_q.ce_words;
-  assign dat_reg_err_ue_words = s3_result_q.de_words;
+  assign dat_reg_err.row = NB_SF_ROW_W'(result_beat_q.loc.row);
+  assign dat_reg_err.way = result_beat_q.loc.way;
+  assign dat_reg_err_ce_words = result_q.ce_words;
+  assign dat_reg_err_ue_words = result_q.de_words;
 
   // A read that found an error orders one repair of its line after beat 1
-  assign repair_push[0] = s3_read && s3_beat_q.beat && (first_error_q || s3_error);
-  assign repair_push_loc[0] = s3_beat_q.loc;
+  assign repair_push[0] = result_read && result_beat_q.beat && (first_error_q || result_error);
+  assign repair_push_loc[0] = result_beat_q.loc;
   assign repair_push[1] = 1'b0;
-  assign repair_push_loc[1] = s3_beat_q.loc;
+  assign repair_push_loc[1] = result_beat_q.loc;
 
   // Write data
   always_comb begin
     unique case (port_wsel)
       WSEL_SLOT1:  bank_ram_wdata = slot_row_q[1];
-      WSEL_REPAIR: bank_ram_wdata = {s3_result_q.check, s3_result_q.data};
+      WSEL_REPAIR: bank_ram_wdata = {result_q.check, result_q.data};
       default:     bank_ram_wdata = slot_row_q[0];
     endcase
   end

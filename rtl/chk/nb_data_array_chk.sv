@@ -21,8 +21,8 @@ module nb_data_array_chk
     input logic              rd_slot_pending,
     input logic              scrub_write,
     input logic              scrub_write_beat,
-    input logic              s3_scrub,
-    input logic              s3_beat,
+    input logic              result_scrub,
+    input logic              result_beat,
     input logic              bank_ram_en,
     input logic              dat_egr_valid,
     input nb_dat_msg_t       dat_egr_msg,
@@ -57,7 +57,7 @@ module nb_data_array_chk
 
   // A scrub writes back the beat the SECDED stage holds for it
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_write |-> bank_ram_en && s3_scrub && s3_beat == scrub_write_beat);
+    scrub_write |-> bank_ram_en && result_scrub && result_beat == scrub_write_beat);
 
   // Beats leave in pairs, beat 0 first
   logic egress_first;
@@ -95,8 +95,8 @@ bind nb_data_bank nb_data_array_chk u_chk (
     .rd_slot_pending   (slot_state_q[rd_beat_q] == SLOT_PENDING),
     .scrub_write       (scrub_step_q == SCRUB_WRITE0 || scrub_step_q == SCRUB_WRITE1),
     .scrub_write_beat  (scrub_step_q == SCRUB_WRITE1),
-    .s3_scrub          (s3_valid_q && s3_beat_q.op == NB_BANK_SCRUB),
-    .s3_beat           (s3_beat_q.beat),
+    .result_scrub      (result_valid_q && result_beat_q.op == NB_BANK_SCRUB),
+    .result_beat       (result_beat_q.beat),
     .bank_ram_en       (bank_ram_en),
     .dat_egr_valid     (dat_egr_valid),
     .dat_egr_msg       (dat_egr_msg),

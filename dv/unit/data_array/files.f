@@ -1,6 +1,7 @@
 rtl/nb_pkg.sv
 rtl/nb_ecc_pkg.sv
 rtl/nb_ram_sp.sv
+rtl/nb_ram_sp_staged.sv
 rtl/nb_fifo_2in.sv
 rtl/nb_data_bank.sv
 rtl/nb_data_array.sv

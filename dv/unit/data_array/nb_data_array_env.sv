@@ -712,8 +712,8 @@ module nb_data_array_env
     push_one(make_req(NB_BANK_READ_EGRESS, bank, 5, '0));
     drain(200);
     latency_bank = -1;
-    if (measured_latency < 0 || measured_latency > 4) begin
-      fail($sformatf("unloaded read latency %0d cycles, limit 4", measured_latency));
+    if (measured_latency < 0 || measured_latency > 5) begin
+      fail($sformatf("unloaded read latency %0d cycles, limit 5", measured_latency));
     end
 
     // A double-bit error is returned poisoned, reported once and rewritten

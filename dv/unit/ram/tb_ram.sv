@@ -14,7 +14,7 @@ module tb_ram;
   end
 
   // Sizes as the slice uses them, and odd ones
-  localparam int unsigned SP_AGENTS = 4;
+  localparam int unsigned SP_AGENTS = 6;
   localparam int unsigned RF_AGENTS = 3;
 
   logic        sp_done    [SP_AGENTS];
@@ -67,6 +67,32 @@ module tb_ram;
       .done(sp_done[3]),
       .errors(sp_errors[3]),
       .reads(sp_reads[3])
+  );
+
+  // Staged RAM, as the data banks use it
+  nb_ram_sp_agent #(
+      .DEPTH (2048),
+      .WIDTH (288),
+      .STAGED(1'b1)
+  ) u_sp_staged (
+      .clk(clk),
+      .seed(seed + 21),
+      .start(start),
+      .done(sp_done[4]),
+      .errors(sp_errors[4]),
+      .reads(sp_reads[4])
+  );
+  nb_ram_sp_agent #(
+      .DEPTH (40),
+      .WIDTH (17),
+      .STAGED(1'b1)
+  ) u_sp_staged_odd (
+      .clk(clk),
+      .seed(seed + 22),
+      .start(start),
+      .done(sp_done[5]),
+      .errors(sp_errors[5]),
+      .reads(sp_reads[5])
   );
 
   nb_ram_1r1w_agent #(

@@ -8,6 +8,7 @@ dv/unit/ram_tiles/macros/fakeregfile_128x64.sv
 dv/unit/ram_tiles/macros/fakeregfile_64x64.sv
 dv/unit/ram_tiles/macros/fakeregfile_32x46.sv
 rtl/nb_ram_sp.sv
+rtl/nb_ram_sp_staged.sv
 rtl/nb_ram_1r1w.sv
 dv/unit/ram/nb_ram_sp_agent.sv
 dv/unit/ram/nb_ram_1r1w_agent.sv

@@ -14,7 +14,7 @@ module tb_ram_tiles;
   end
 
   // One size for each tiling case of the wrappers
-  localparam int unsigned SP_AGENTS = 6;
+  localparam int unsigned SP_AGENTS = 8;
   localparam int unsigned RF_AGENTS = 5;
 
   logic        sp_done    [SP_AGENTS];
@@ -94,6 +94,33 @@ module tb_ram_tiles;
       .done(sp_done[5]),
       .errors(sp_errors[5]),
       .reads(sp_reads[5])
+  );
+
+  // Staged RAM at both data bank sizes: one group of 8 tiles, and 8 groups
+  nb_ram_sp_agent #(
+      .DEPTH (2048),
+      .WIDTH (288),
+      .STAGED(1'b1)
+  ) u_sp_staged_small (
+      .clk(clk),
+      .seed(seed + 21),
+      .start(start),
+      .done(sp_done[6]),
+      .errors(sp_errors[6]),
+      .reads(sp_reads[6])
+  );
+  nb_ram_sp_agent #(
+      .DEPTH (16384),
+      .WIDTH (288),
+      .CYCLES(20000),
+      .STAGED(1'b1)
+  ) u_sp_staged_full (
+      .clk(clk),
+      .seed(seed + 22),
+      .start(start),
+      .done(sp_done[7]),
+      .errors(sp_errors[7]),
+      .reads(sp_reads[7])
   );
 
   nb_ram_1r1w_agent #(
