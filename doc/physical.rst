@@ -8,8 +8,8 @@ one design config (``syn/config.mk``) and one constraint file
 full 2 MiB slice (``LLC_SETS=2048``) and times it at the slow corner.
 ``make pnr`` takes the 256 KiB slice (``LLC_SETS=256``, snoop filter scaled
 with it) through the whole flow to a routed layout. The two builds differ only
-in ``LLC_SETS``, and every array that shrinks with it is a macro, so the logic
-is the same at both sizes.
+in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
+logic differs only in the tiling around them.
 
 Running the flow
 ================
@@ -21,22 +21,24 @@ to ``build/syn/``.
 .. code-block:: text
 
    make synth                # full size, synthesis and slow-corner timing
+   make -C syn synth SYNTH_SETS=256   # the same at 256 KiB, in synth_256/
    make pnr                  # 256 KiB, synthesis to routed layout
    make -C syn unit UNIT=nb_issue_arb \
         UNIT_FILES="rtl/nb_pkg.sv rtl/nb_issue_arb.sv"
 
 =============================  ==============================================
-Output                         Contents
+Under ``build/syn/``           Contents
 =============================  ==============================================
-``build/syn/synth/``           ORFS work area of ``make synth``
+``synth/``                     ORFS work area of ``make synth``
 ``synth/synth_report.txt``     slack per corner, worst paths, cell and macro
-                               counts, inferred memories
-``build/syn/pnr/src/``         the copy of ``rtl/`` and ``syn/`` that the
+                               counts by unit, inferred memories
+``synth/*_summary.txt``        what ``syn/summary.py`` prints from the report
+``pnr/src/``                   the copy of ``rtl/`` and ``syn/`` that the
                                layout was built from
 ``pnr/nb_llc_slice_256.v``     synthesized netlist for the gate-level test
 ``pnr/pnr_report.txt``         the same summary after routing, with unrouted
                                nets and router DRC count
-``build/syn/unit/<name>/``     one out-of-context unit run
+``unit/<name>/``               one out-of-context unit run
 =============================  ==============================================
 
 A layout of the slice runs for hours, so ``make pnr`` copies ``rtl/`` and
@@ -67,11 +69,13 @@ Setting                            Purpose
                                    wrappers can tile with
 ``CORNER = WC``                    synthesis maps against the slow libraries
 ``CORNERS = WC BC``                timing at slow and fast corners
-``WC_LIB_FILES``, ``BC_LIB_FILES`` the corner's cell libraries, then the macro
+``WC_``, ``BC_LIB_FILES``          the corner's cell libraries, then the macro
                                    libraries
 ``MACRO_PLACE_HALO = 2 2``         matches the halo of the platform's macro
                                    power grid
 ``GDS_ALLOW_EMPTY = fake.*``       the fake macros have no GDS
+``CORE_UTILIZATION = 40``          floorplan sized from cell and macro area
+``PLACE_DENSITY = 0.55``           leaves room for the macro halos
 =================================  ==========================================
 
 The macro Liberty views have one corner, so they join both cell corners. They
@@ -92,6 +96,16 @@ of 900 ps (30% of the cycle for the block on the far side) and a minimum
 delay of 20 ps, on inputs and outputs alike. Inputs are driven by a
 ``BUFx2`` and outputs carry 2 fF.
 
+The port delays are given against a virtual clock, ``io_clock``, with a source
+latency of 300 ps. The block on the far side of a port sits on the same
+balanced clock tree, so its flops see the clock as late as ours do. Against
+the ideal clock instead, every input would fail hold after CTS by the whole
+insertion delay of our tree, and the flow would spend thousands of hold
+buffers on paths that do not exist in the chip. Before CTS ``core_clock``
+carries the same 300 ps as ideal latency, so pre-layout timing is unchanged by
+it. The layout report prints the measured insertion delay, and
+``io_latency`` in the SDC should follow it when the tree changes.
+
 =================================  ==========================================
 Exception                          Reason
 =================================  ==========================================
@@ -102,13 +116,16 @@ false path from ``rst_n``          the port reaches only the asynchronous
 =================================  ==========================================
 
 The SDC has no ``current_design``, so out-of-context unit runs can read it.
+In a unit run the unit's own ``rst_n`` port takes the false path too, so a
+unit layout does not time its reset recovery. In the slice that net starts at
+``nb_rst_sync`` and is timed.
 
 Before placement the synchronized reset is a single unbuffered net to every
 flop. The synthesis report therefore times data pins only and leaves recovery
-and removal to the layout. Nets that no logic sits on (a port or a flop
-driving many macro pins directly) are also unbuffered until placement, so a
-pre-layout path through such a net looks slower than it will be. The
-report's full worst path lists fanout, which shows these cases.
+and removal to the layout. ABC buffers only the logic it maps, so a net from a
+port, a flop or a gate straight to many macro pins is also unbuffered until
+placement, and a pre-layout path through it looks much slower than it will
+be. The report's full worst path lists fanout, which shows these cases.
 
 Macros
 ======
@@ -121,7 +138,7 @@ uses the smallest register-file macro that holds its depth. The counts below
 were measured by synthesizing each wrapper alone at the slice's sizes with
 ``make -C syn unit``. Every array mapped to macros and none inferred a memory.
 
-.. list-table:: Macros per bank (data, tag and SF) or per array (line buffers)
+.. list-table:: Macros per bank (tag, SF and data) or per array (line buffers)
    :header-rows: 1
 
    * - Array
@@ -145,26 +162,176 @@ were measured by synthesizing each wrapper alone at the slice's sizes with
      - 2048 x 288
      - 8 fakeram7_256x256, 8 fakeram7_256x32
    * - MSHR line buffer
-     - 96 x 257
-     - 5 fakeregfile_128x64
-     - 96 x 257
-     - 5 fakeregfile_128x64
+     - 96 x 256
+     - 4 fakeregfile_128x64
+     - 96 x 256
+     - 4 fakeregfile_128x64
    * - WBB line buffers (two)
-     - 32 x 257
+     - 32 x 256
      - 6 fakeregfile_32x46 each
-     - 32 x 257
+     - 32 x 256
      - 6 fakeregfile_32x46 each
 
-With four banks the slice holds 721 macros at full size and 153 at 256 KiB.
-Note that a 257-bit line-buffer row needs five 64-bit or six 46-bit
-register-file columns, one more than a 256-bit row would.
+With four banks the slice holds 720 macros at full size and 152 at 256 KiB,
+which is what the diagnostic whole-slice runs described below counted. The line buffers keep
+the poison bit of each beat in a separate 1-bit array, which stays in flops.
+We also ran the line-buffer wrapper at 257 bits, the width with poison
+included, and it needs one more column (5 and 6 macros).
 
 Results
 =======
 
-RESULTS
+Slack is in picoseconds. Setup is reported at the slow corner (WC) and hold at
+both. Hold before CTS is given for completeness only, because the flow fixes
+hold after the clock tree is built. ``syn/summary.py`` prints the cell, flop
+and macro counts, the worst slack and the ten worst paths with their units
+from each report, and fails on a missing report or a line it cannot parse.
+
+Project targets
+---------------
+
+=================  ==========================================================
+Target             Outcome
+=================  ==========================================================
+``make synth``     not finished. The full-size run with the RTL below was
+                   still in ABC technology mapping when this was written,
+                   after 90 minutes on a machine shared with several other
+                   builds (ABC had received about 25 minutes of CPU time). No
+                   timing report of the shipped config exists yet.
+256 KiB synthesis  not run (``make -C syn synth SYNTH_SETS=256``). It waits
+                   for the full-size run, because only one flow job runs at a
+                   time on these machines.
+``make pnr``       not run (see below).
+=================  ==========================================================
+
+RTL changes for synthesis
+-------------------------
+
+Two findings of earlier diagnostic runs were fixed in the RTL. Those runs
+raised ``SYNTH_MEMORY_MAX_BITS`` to 8,192 bits, so they do not count as
+``make synth``, and they used older RTL.
+
+* The ingress kept the REQ entries of all cores in one array, which the flow
+  inferred as one memory of 6,304 bits, over its 4,096-bit limit. Each core
+  now keeps its two entries in flops of its own (``rtl/nb_ingress.sv``).
+* At full size every failing endpoint (4,110 of them, worst slack -2,553.8)
+  was in ``u_data_array``. A data bank is 64 tiles of 256 rows there, so its
+  enables, address and write data each drove 128 macro pins and its read data
+  passed a 64-to-1 mux. The worst path spent 4.1 ns on one unbuffered
+  inverter that drove 130 macro pins.
+
+The data banks now use ``nb_ram_sp_staged``. It cuts the array into groups of
+eight tiles (2,048 rows), and every group has its own registered copy of the
+enable, address and write data and its own read-data register. No net reaches
+more than one group's macros (16 address and enable pins, 8 write-data pins),
+and the read mux is split into an 8-to-1 mux in front of the group register
+and an 8-to-1 mux in front of SECDED. The bank decodes SECDED straight from
+the second mux into its output register, so reads take one cycle more than
+before and the unloaded hit latency is 11 cycles (``top_hit_latency``), within
+the limit of 12. At 256 KiB a bank is one group. At full size the staging adds
+about 4,600 flops per bank.
+
+Units out of context
+--------------------
+
+Each unit was synthesized alone with ``make -C syn unit`` at the parameters
+shown (defaults are the full size). These runs were made on the RTL as it
+stood before the ingress and data bank changes described above, and before
+the virtual I/O clock, and they have not been repeated since. They are the
+best figures we have of where the cells go, not a sign-off. Port paths in
+these runs assume that the far side takes 900 ps, which is pessimistic for a
+port that faces another unit of the slice.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - WC setup WNS
+     - Cells
+     - Flops
+     - Macros
+   * - nb_trackers
+     - defaults
+     - 285.0
+     - 229,707
+     - 23,716
+     - 0
+   * - nb_tag_pipe
+     - defaults
+     - 758.8
+     - 89,586
+     - 6,257
+     - 192
+   * - nb_tag_pipe
+     - LLC_SETS 256
+     - 959.1
+     - 60,355
+     - 6,239
+     - 72
+   * - nb_data_array
+     - LLC_SETS 256
+     - 941.9
+     - 63,411
+     - 7,684
+     - 64
+   * - nb_egress
+     - HIT_LINES 3
+     - 1,374.8
+     - 44,624
+     - 8,275
+     - 0
+   * - nb_mem_port
+     - defaults
+     - 1,263.1
+     - 43,891
+     - 7,118
+     - 0
+   * - nb_ingress (limit 8,192)
+     - defaults
+     - 885.5
+     - 30,724
+     - 6,463
+     - 0
+   * - nb_line_buf
+     - defaults
+     - 444.1
+     - 30,362
+     - 2,915
+     - 16
+   * - nb_issue_arb
+     - defaults
+     - -252.2
+     - 16,279
+     - 39
+     - 0
+   * - nb_regs
+     - defaults
+     - 614.3
+     - 8,048
+     - 1,062
+     - 0
+
+The arbiter's failing path runs from ``trk_arb_core_busy`` through 30 levels
+of logic to ``arb_pipe_op_p0`` (1,392 ps from port to port). It fails only
+because both ends are charged 900 ps here. In the slice that path starts at a
+tracker flop and ends at the tag RAM address, so it must fit about 2.8 ns
+with wires. No unit infers a latch, and no unit but the ingress infers a
+memory over 4,096 bits.
 
 Not run
 =======
 
-NOTRUN
+* ``make synth`` to its end, at either size, for the reason given above.
+* A layout of the whole 256 KiB slice. At about 408,000 cells in the last
+  diagnostic run the slice is ten times the 40,000 cells past which the layout
+  may go unit by unit, so ``make pnr`` is not the way to lay it out on these
+  machines, and it was not started. The ``unit`` target with
+  ``UNIT_STAGE=finish`` lays out one unit from the same config and SDC, but
+  no unit layout was run with the current RTL and constraints, so no unit has
+  a routed result to report.
+* The gate-level test of the synthesized netlist, because no netlist exists.
+* Recovery and removal of the reset before placement, by design of the
+  synthesis report.
+* Timing of the full-size slice after placement. The full size is only
+  synthesized.

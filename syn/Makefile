@@ -18,16 +18,20 @@ define report
 	  run RUN_SCRIPT=$(ROOT)/syn/report.tcl RUN_LOG_NAME_STEM=nb_report_$(2)
 	$(PYTHON) $(FLOW_HOME)/scripts/mem_dump.py --max-bits 4096 \
 	  $(1)/results/asap7/$(6)/base/mem.json >> $(1)/$(3)
+	$(PYTHON) $(ROOT)/syn/summary.py $(1)/$(3) > $(1)/$(basename $(3))_summary.txt
+	cat $(1)/$(basename $(3))_summary.txt
 endef
 
 .PHONY: synth pnr unit
 
 # Full size, synthesis and slow-corner timing
-SYNTH_WORK := $(SYN_BUILD)/synth
+# SYNTH_SETS=256 synthesizes the layout size the same way, in its own folder.
+SYNTH_SETS ?= 2048
+SYNTH_WORK ?= $(SYN_BUILD)/synth$(if $(filter 2048,$(SYNTH_SETS)),,_$(SYNTH_SETS))
 
 synth:
-	$(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) LLC_SETS=2048 synth
-	$(call report,$(SYNTH_WORK),synth,synth_report.txt,$(ROOT)/syn/config.mk,LLC_SETS=2048,nb_llc_slice)
+	$(ORFS) DESIGN_CONFIG=$(ROOT)/syn/config.mk WORK_HOME=$(SYNTH_WORK) LLC_SETS=$(SYNTH_SETS) synth
+	$(call report,$(SYNTH_WORK),synth,synth_report.txt,$(ROOT)/syn/config.mk,LLC_SETS=$(SYNTH_SETS),nb_llc_slice)
 	@echo "report: $(SYNTH_WORK)/synth_report.txt"
 
 # 256 KiB slice, full flow to a routed design

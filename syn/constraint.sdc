@@ -13,17 +13,32 @@ create_clock -name $clk_name -period $clk_period [get_ports $clk_port_name]
 set_clock_uncertainty -setup 60 [get_clocks $clk_name]
 set_clock_uncertainty -hold  20 [get_clocks $clk_name]
 
-# Every port is registered on the far side by a block on the same clock. The
-# far side takes 30% of the cycle on each path, and its flop launches no
-# earlier than 20 ps after the edge and needs data held 20 ps after it.
+# Far side of every port
+# The block on the far side of a port sits on the same balanced clock tree,
+# so its flops see the clock as late as ours do. We model that with a virtual
+# clock whose source latency is our expected insertion delay. Without it,
+# every input bit fails hold by the full insertion delay after CTS. The same
+# value stands in for our own tree until CTS replaces it.
+set io_clk_name io_clock
+set io_latency  300
+
+create_clock -name $io_clk_name -period $clk_period
+set_clock_latency -source $io_latency [get_clocks $io_clk_name]
+set_clock_latency $io_latency [get_clocks $clk_name]
+set_clock_uncertainty -setup 60 [get_clocks $io_clk_name]
+set_clock_uncertainty -hold  20 [get_clocks $io_clk_name]
+
+# Port delays
+# The far side takes 30% of the cycle on each path. Its flop launches no
+# earlier than 20 ps after its clock and needs data held 20 ps after it.
 set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -max $io_max -clock $clk_name $data_inputs
-set_input_delay  -min $io_min -clock $clk_name $data_inputs
-set_output_delay -max $io_max -clock $clk_name [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock $clk_name [all_outputs]
+set_input_delay  -max $io_max -clock $io_clk_name $data_inputs
+set_input_delay  -min $io_min -clock $io_clk_name $data_inputs
+set_output_delay -max $io_max -clock $io_clk_name [all_outputs]
+set_output_delay -min [expr {-$io_min}] -clock $io_clk_name [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -67,27 +67,40 @@ line "max slew [sta::max_slew_violation_count]"
 line "max capacitance [sta::max_capacitance_violation_count]"
 
 # Worst paths
-section "ten worst setup paths, WC, start and end points"
+section "ten worst setup paths per path group, WC, start and end points"
 sta_into report_checks -path_delay max -scenes WC -group_path_count 10 \
-  -endpoint_path_count 1 -format summary
-section "ten worst setup paths between registers and macros, WC"
+  -endpoint_path_count 1 -sort_by_slack -format summary
+section "ten worst setup paths between registers and macros per path group, WC"
 sta_into report_checks -path_delay max -scenes WC -group_path_count 10 \
-  -endpoint_path_count 1 -format summary \
+  -endpoint_path_count 1 -sort_by_slack -format summary \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]
 section "worst setup path, WC"
 sta_into report_checks -path_delay max -scenes WC -fields {fanout cap slew} \
   -digits 1
-section "ten worst hold paths, BC"
+section "ten worst hold paths per path group, BC"
 sta_into report_checks -path_delay min -scenes BC -group_path_count 10 \
-  -endpoint_path_count 1 -format summary
+  -endpoint_path_count 1 -sort_by_slack -format summary
+
+# Worst endpoints, one line each, for syn/summary.py
+section "worst setup endpoints, WC (slack start end)"
+foreach path_end [find_timing_paths -path_delay max -scenes WC -group_path_count 200 \
+    -endpoint_path_count 1 -sort_by_slack] {
+  line [format "path %.1f %s %s" [get_property $path_end slack] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
 
 # Cells and macros
+# The unit is the first level of an instance name. A flat netlist keeps it
+# on flops and macros only, because the cells that ABC maps get numbered
+# names, so those count under "-" there.
 set block [ord::get_db_block]
 set total 0
 set macro_total 0
 set flops 0
 set latches {}
 array set macro_count {}
+array set unit_count {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set name [$master getName]
@@ -105,6 +118,20 @@ foreach inst [$block getInsts] {
   }
   if {![$master isFiller] && ![$master isEndCap] && [$master getType] ne "CORE_WELLTAP"} {
     incr total
+    if {![regexp {^\\?([^./]+)[./]} [$inst getName] -> unit]} {
+      set unit "-"
+    }
+    foreach kind {cells flops macros} {
+      if {![info exists unit_count($unit,$kind)]} {
+        set unit_count($unit,$kind) 0
+      }
+    }
+    incr unit_count($unit,cells)
+    if {[$master isBlock]} {
+      incr unit_count($unit,macros)
+    } elseif {[regexp {^(DFF|ASYNC_DFF|SDF)} $name]} {
+      incr unit_count($unit,flops)
+    }
   }
 }
 
@@ -120,8 +147,19 @@ foreach name [lsort [array names macro_count]] {
   line [format "  %-20s %5d" $name $macro_count($name)]
 }
 
+section "cells by unit"
+foreach key [lsort [array names unit_count *,cells]] {
+  set unit [lindex [split $key ,] 0]
+  line [format "unit %s cells %d flops %d macros %d" $unit $unit_count($unit,cells) \
+    $unit_count($unit,flops) $unit_count($unit,macros)]
+}
+
 # Routing and DRC
 if {$stage eq "final"} {
+  section "clock insertion delay, compare with io_latency in the SDC"
+  sta_into report_clock_latency -clocks core_clock -scenes WC
+  sta_into report_clock_latency -clocks core_clock -scenes BC
+
   set unrouted 0
   foreach net [$block getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
