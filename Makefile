@@ -11,7 +11,7 @@ RTL_F     := rtl/nb_llc.f
 TOP       := nb_llc_slice
 WAIVERS   := rtl/lint_waivers.vlt $(wildcard rtl/lint_waivers_*.vlt)
 
-.PHONY: all lint test elab model synth pnr clean
+.PHONY: all lint test elab mutants model synth pnr clean
 
 all: lint test elab
 
@@ -29,6 +29,10 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP) -G LLC_SETS=256; \
 	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+# Deliberate one-line faults from dv/mutants/table.tsv, each on a copy
+mutants:
+	python3 dv/mutants/run.py --jobs $$(( ($(JOBS) + 1) / 2 ))
 
 model:
 	$(MAKE) -C model

@@ -21,6 +21,8 @@ import time
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+MAX_WAIVERS = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
 
@@ -41,6 +43,22 @@ def read_table():
                 sys.exit(f"table row with {len(fields)} fields: {text.strip()}")
             rows.append(dict(zip(("id", "file", "line", "kind", "operator", "old", "new", "test"), fields)))
     return rows
+
+
+def read_waivers():
+    waivers = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS, encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 2 or not fields[1].strip():
+                    sys.exit(f"waiver without a reason: {text.strip()}")
+                waivers[fields[0]] = fields[1]
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
+    return waivers
 
 
 def copy_tree(dest):
@@ -112,6 +130,7 @@ def main():
     args = parser.parse_args()
 
     rows = read_table()
+    waivers = read_waivers()
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
@@ -147,14 +166,18 @@ def main():
         handle.write("# Written by dv/mutants/run.py\n")
         handle.write("id\tfile\tline\ttest\toutcome\tseconds\tdetail\n")
         for row, (outcome, detail, seconds) in sorted(results + skipped, key=lambda item: item[0]["id"]):
+            if outcome == "survived" and row["id"] in waivers:
+                outcome, detail = "waived", waivers[row["id"]]
             counts[outcome] = counts.get(outcome, 0) + 1
             line = f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}"
             handle.write(line + "\n")
             print(line)
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"{len(rows)} mutants: {summary}; {time.time() - started:.0f} s")
-    # Survivors need a new test or an equivalence argument; anything not
-    # decided fails the run.
+    if counts.get("no-build") or counts.get("line-gone"):
+        print("rows that do not build or whose line is gone leave the table")
+    # Survivors need a new test or a waiver; anything not decided fails the
+    # run.
     undecided = sum(counts.get(outcome, 0) for outcome in ("survived", "timeout", "crash", "not-run"))
     sys.exit(1 if undecided else 0)
 
