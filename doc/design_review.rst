@@ -117,8 +117,9 @@ A failing test stays in ``make test`` and is listed in
      - Arbitration uses registered readiness. The CAM, the set-conflict check
        and the link move to the next stage beside the SRAM read. A conflict
        squashes the slot.
-     - ``make synth`` timing report (not yet run). ``top_hit_latency``
-       (passes, 10 cycles).
+     - ``make synth`` timing report: no run of the current RTL has
+       finished, so the P1 path is not yet timed. ``top_hit_latency``
+       (passes, 11 cycles since the data RAM was staged).
    * - R11
      - On a store-miss stream each fill brings a dirty eviction. With WBBs
        held until B, about 30 WBBs were needed to drain, more than the 28
@@ -167,7 +168,10 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - Three 1R1W arrays (MSHRs, and the WBBs split in two), each four
        macros wide.
-     - ``make synth`` macro count (not yet run)
+     - ``make synth`` macro count: no run of the current RTL has finished.
+       The tiling gives four 128x64 register files for the MSHR array and
+       six 32x46 register files for each WBB array (no 32-row 64-bit macro
+       exists), 16 in all, as diagnostic runs of older RTL counted.
    * - R18
      - A plain interleave hash on address bits [8:6] would give each slice
        one bank and an eighth of its sets.

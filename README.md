@@ -50,6 +50,8 @@ make lint test elab
 | `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit test, outside CI for now |
+| `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
 
 The slice takes one parameter, `LLC_SETS`: 2048 for the full 2 MiB slice,
 256 for the 256 KiB build used by layout and by the tests. The snoop filter
@@ -71,20 +73,28 @@ Not built yet: learning counters and the verdict sideband (the port is held
 idle), dead-hint bypass decisions beyond what the allocation table does with
 the dead flag, partitions and occupancy, the AXI4 I/O slave and stash
 (its ports are held idle), atomics, maintenance (range, set/way and full
-flush), the damaged-mark clear, the patrol scrubber, `make synth` and
-`make pnr`.
+flush), the damaged-mark clear and the patrol scrubber. `make synth` has not
+yet finished a run of the current RTL, and no layout has been made.
 
 ### Measured results
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| Unloaded hit latency, REQ to first DAT | at most 12 cycles | 10 cycles in every bank | `make test` (top_hit_latency) |
+| Unloaded hit latency, REQ to first DAT | at most 12 cycles | 11 cycles in every bank | `make test` (top_hit_latency) |
 | Random hits over all banks | at least 90% of a line every two cycles | 100% | `make test` (top_hit_bandwidth) |
 | AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 
 All figures are at `LLC_SETS=256` in Verilator. No timing, area or layout
-figure exists yet, because `make synth` and `make pnr` have not been run.
+figure of the current RTL exists yet: the full-size `make synth` run was still
+in technology mapping when these figures were taken, and `make pnr` was not
+run. doc/physical.rst gives the state of both.
+
+The data-bank mutants of `dv/mutants/table.tsv` and the others that finished
+before this was written (15 of 20) ran with `dv/mutants/run.py`. Thirteen were
+killed by their unit tests and two survived (M10 and M15), both waived in
+`dv/mutants/waivers.tsv` because no legal stimulus can tell them from the
+design. M16 to M20 had not finished building.
 
 ### Known issues
 
@@ -104,7 +114,10 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | `NB_DAMAGE_CTRL.CLEAR` | has no effect; clearing the damaged marks needs a walk of every row that is not built |
 | CI time | `make lint test elab` takes longer than the ten minutes aimed at, mostly building the top-level testbench |
 | Unit test build time | unit testbench builds take 30 to 100 s each on a loaded machine, above the 30 s aimed at |
-| Timing | no synthesis timing has been run; the P1 CAM and outcome path, the P3 victim and tag compare, and the data bank issue cycle are the paths we expect to be tight |
+| Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not yet measured |
+| Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
+| Layout | no unit and no slice has been laid out; the slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
+| Mutants | 20 of the 30 rows are drawn (from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim); the units in flux have no rows yet, and `make mutants` is not yet in CI because its run time on eight cores is not measured |
 | Protocol model findings | the models found four faults in the plan (a victim queued behind a waiting tracker, same-line writes leaving before their AW order is fixed, a re-pass issued just before an insertion, forwarding from a stale WBB); the rules are in doc/protocol_models.rst, the RTL does not follow them yet and their directed tests are not written |
-| Formal, coverage, mutants | not started; they join CI once every unit runs at the top level |
+| Formal, coverage | not started; they join CI once every unit runs at the top level |
 
