@@ -51,8 +51,10 @@ def split_sections(lines):
 
 
 def section_key(name):
+    if name in REQUIRED:
+        return name
     for key in REQUIRED:
-        if name == key or name.startswith(key):
+        if name.startswith(key + " "):
             return key
     for key in FREE_TEXT:
         if name.startswith(key):
@@ -71,7 +73,7 @@ def parse(path):
         raise ReportError(f"cannot read {path}: {error}") from error
 
     header, sections = split_sections(lines)
-    result = {"clocks": [], "corners": {}, "paths": [], "units": {}, "macros": {}}
+    result = {"clocks": [], "corners": {}, "paths": [], "units": {}, "macro_types": {}}
 
     def bad(number, text):
         raise ReportError(f"{path}:{number}: cannot parse '{text}'")
@@ -126,7 +128,7 @@ def parse(path):
                 match = re.fullmatch(r"  (\S+)\s+(\d+)", text)
                 if not match:
                     bad(number, text)
-                result["macros"][match.group(1)] = int(match.group(2))
+                result["macro_types"][match.group(1)] = int(match.group(2))
             elif key == "cells by unit":
                 match = re.fullmatch(r"unit (\S+) cells (\d+) flops (\d+) macros (\d+)", text)
                 if not match:
