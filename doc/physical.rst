@@ -228,8 +228,9 @@ and the read mux is split into an 8-to-1 mux in front of the group register
 and an 8-to-1 mux in front of SECDED. The bank decodes SECDED straight from
 the second mux into its output register, so reads take one cycle more than
 before and the unloaded hit latency is 11 cycles (``top_hit_latency``), within
-the limit of 12. At 256 KiB a bank is one group. At full size the staging adds
-about 4,600 flops per bank.
+the limit of 12. At 256 KiB a bank is one group. Counted from the RTL, the staging
+adds about 4,400 flops per bank at full size and about 300 at 256 KiB, net of
+the read register it replaces.
 
 Units out of context
 --------------------
