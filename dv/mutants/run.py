@@ -4,7 +4,8 @@ the tree, and write build/mutants/results.tsv.
 
 A mutant is killed when its test prints TEST FAILED or stops on a failed
 assertion (the testbench watchdog prints TEST FAILED too). A build error, a
-wall-clock time-out or a crash without a failed check is no kill. Each unit
+wall-clock time-out (of the build or the run) or a crash without a failed
+check is no kill. Each unit
 test first runs on an unchanged copy, and its mutants are not run if that
 fails.
 
@@ -15,6 +16,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -28,7 +30,7 @@ RESULTS = os.path.join(WORK, "results.tsv")
 
 VFLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign", "unique",
           "--x-initial", "unique", "-j", "2", "-CFLAGS", "-O0"]
-BUILD_TIMEOUT = 600
+BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "900"))
 RUN_TIMEOUT = 300
 
 
@@ -94,12 +96,17 @@ def build_and_run(name, src, test, seed=1):
     log = os.path.join(os.path.dirname(src), "build.log")
     command = ["verilator", *VFLAGS, "--top-module", test, "-f", f"dv/unit/{unit}/files.f", "-Mdir", obj,
                "-o", f"V{test}"]
-    try:
-        with open(log, "w", encoding="utf-8") as handle:
-            built = subprocess.run(command, cwd=src, stdout=handle, stderr=subprocess.STDOUT,
-                                   timeout=BUILD_TIMEOUT).returncode == 0
-    except subprocess.TimeoutExpired:
-        built = False
+    # The build runs in its own process group, so a time-out stops the
+    # compilers that make started too.
+    with open(log, "w", encoding="utf-8") as handle:
+        process = subprocess.Popen(command, cwd=src, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            built = process.wait(timeout=BUILD_TIMEOUT) == 0
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "build-timeout", f"no binary after {BUILD_TIMEOUT} s", time.time() - start
     if not built:
         return "no-build", f"see {os.path.relpath(log, ROOT)}", time.time() - start
 
@@ -178,7 +185,8 @@ def main():
         print("rows that do not build or whose line is gone leave the table")
     # Survivors need a new test or a waiver; anything not decided fails the
     # run.
-    undecided = sum(counts.get(outcome, 0) for outcome in ("survived", "timeout", "crash", "not-run"))
+    undecided = sum(counts.get(outcome, 0)
+                    for outcome in ("survived", "timeout", "build-timeout", "crash", "not-run"))
     sys.exit(1 if undecided else 0)
 
 
