@@ -90,11 +90,15 @@ figure of the current RTL exists yet: the full-size `make synth` run was still
 in technology mapping when these figures were taken, and `make pnr` was not
 run. doc/physical.rst gives the state of both.
 
-The data-bank mutants of `dv/mutants/table.tsv` and the others that finished
-before this was written (15 of 20) ran with `dv/mutants/run.py`. Thirteen were
-killed by their unit tests and two survived (M10 and M15), both waived in
-`dv/mutants/waivers.tsv` because no legal stimulus can tell them from the
-design. M16 to M20 had not finished building.
+The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py` on the
+shared machine. Thirteen were killed by their unit tests and two survived
+(M10 and M15), both waived in `dv/mutants/waivers.tsv` because no legal
+stimulus can tell them from the design. The builds of M16 to M20 ran past the
+runner's time-out, which it then wrongly reported as build failures (fixed
+since). Run by hand on the binaries that finished later, M16, M17 and M18 were
+killed and M19 survived. M19 (`>` to `>=` in a cap clamp of nb_mem_port) gives
+the same value for every input, and `dv/mutants/equiv.py` is there to prove
+that with eqy, but the proof was not run. M20 has not been run.
 
 ### Known issues
 
@@ -117,7 +121,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not yet measured |
 | Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
 | Layout | no unit and no slice has been laid out; the slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
-| Mutants | 20 of the 30 rows are drawn (from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim); the units in flux have no rows yet, and `make mutants` is not yet in CI because its run time on eight cores is not measured |
+| Mutants | 20 of the 30 rows are drawn (from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim); the units in flux have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI, because its run time on eight cores could not be measured on the shared machine (builds there took up to an hour each) and M19 and M20 are undecided |
 | Protocol model findings | the models found four faults in the plan (a victim queued behind a waiting tracker, same-line writes leaving before their AW order is fixed, a re-pass issued just before an insertion, forwarding from a stale WBB); the rules are in doc/protocol_models.rst, the RTL does not follow them yet and their directed tests are not written |
 | Formal, coverage | not started; they join CI once every unit runs at the top level |
 
