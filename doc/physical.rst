@@ -195,9 +195,10 @@ Target             Outcome
 =================  ==========================================================
 ``make synth``     not finished. The full-size run with the RTL below was
                    still in ABC technology mapping when this was written,
-                   after 90 minutes on a machine shared with several other
-                   builds (ABC had received about 25 minutes of CPU time). No
-                   timing report of the shipped config exists yet.
+                   after two and a half hours on a machine shared with
+                   several other builds (load average above 30 on eight
+                   cores). No timing report of the shipped config exists
+                   yet.
 256 KiB synthesis  not run (``make -C syn synth SYNTH_SETS=256``). It waits
                    for the full-size run, because only one flow job runs at a
                    time on these machines.
