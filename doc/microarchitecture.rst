@@ -388,12 +388,10 @@ each burst into ``NB_OP_IO_READ`` line operations and returns R beats in AR
 order once each MSHR reports its data (``trk_io_ready``), then releases the
 MSHR (``io_trk_done``).
 
-The issue unit offers one line operation at a time. A squash at P1 offers it
-again. One that proceeds at P1 reaches P4 ahead of anything issued after it,
-so the next one can be offered at once. One that is linked behind another
-operation on its line holds back the rest until it has taken effect (its
-first plan at P4 that is not a retry). Line operations therefore take effect
-in the order they were split. A write line operation is offered only when no older
+The issue unit offers one line operation at a time and waits until it has
+taken effect (its first plan at P4 that is not a retry) before offering the
+next, so line operations take effect in the order they were split. A squash
+at P1 offers it again. A write line operation is offered only when no older
 burst with its AWID has line operations left, and B for a burst is sent once
 all its MSHRs have retired, in AW order. Slots come free when their MSHR
 retires. At most ``IO_CAP`` slots are in use.

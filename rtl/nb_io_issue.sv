@@ -2,10 +2,9 @@
 //
 // We offer one line operation at a time to the arbiter, writes and reads in
 // turn. A squash at P1 offers it again; otherwise its MSHR is bound to its
-// slot. One that proceeds at P1 reaches P4 ahead of anything issued later,
-// so the next one may go at once. One that is linked holds back the rest
-// until it has taken effect (its first plan at P4 that is not a retry). Line
-// operations therefore take effect in the order the port split them.
+// slot and the next one waits until this one has taken effect (its first
+// plan at P4 that is not a retry). Line operations therefore take effect in
+// the order the port split them, and a linked one holds back the rest.
 
 module nb_io_issue
   import nb_pkg::*;
@@ -102,10 +101,8 @@ module nb_io_issue
         IssueP1: begin
           if (p1_squash) begin
             state_q <= IssueOffer;
-          end else if (p1_mine && (pipe_all_p1_result.outcome == NB_P1_LINK)) begin
-            state_q <= IssueEffect;
           end else if (p1_mine) begin
-            state_q <= IssueIdle;
+            state_q <= IssueEffect;
           end
         end
         default: begin

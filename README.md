@@ -112,7 +112,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | top_r1_mem_write_order | the snoop and I/O parts pass; the atomic part relies on zero way masks to force the result to memory, and partitions are not built |
 | top_r3_llc_victim_busy | the atomic part passes; the scoreboard is not told of I/O writes by the I/O master model, and the set/way part needs maintenance |
 | `IO_CAP`, I/O error count | the register block does not export `NB_MSHR_CAPS.IO_CAP` yet, so the I/O slave uses its reset value 8; I/O and reserved-atomic error events share the ingress's event input and are sent in cycles it leaves free |
-| I/O issue rate | the I/O slave offers one line operation at a time, about one line every two cycles, and after one that is linked behind another operation on its line it waits until that one has taken effect |
+| I/O issue rate | the I/O slave offers one line operation at a time and waits until it has taken effect, about one line every six cycles |
 | top_r8_poison_wb | needs the full flush, which is not built |
 | Full flush under traffic, R7 and R9 tests | maintenance and partitions are not built, so top_r7_final_flush, top_flush_under_traffic and top_r9_partition_change are not written |
 | End-of-test memory check | without the full flush, tests compare memory with the dirty LLC copies laid over it through the backdoor, not memory alone after a flush as the requirements ask |
