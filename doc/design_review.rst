@@ -58,8 +58,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
        passes skip owned ways and come back to them.
-     - ``top_r3_llc_victim_busy`` (fails, known issue: needs atomics, stash
-       and set/way maintenance, not on main)
+     - ``top_r3_llc_victim_busy`` (failed before atomics, stash and set/way
+       maintenance landed, not yet run on the merged design, a known issue)
    * - R4
      - A dead dirty write-back drains to memory from a WBB. A ReadShared
        takes the line from the WBB, writes it and retires. A later ReadShared
@@ -80,8 +80,8 @@ A failing test stays in ``make test`` and is listed in
      - A write with the same AWID takes effect only after the previous one
        has every snoop answer and its data in place.
      - ``top_r5_io_same_id_order``, with ``top_io_same_line_ids`` for
-       same-ID and different-ID writes to one line (both fail, known issue:
-       the I/O port is not on main)
+       same-ID and different-ID writes to one line (both failed before the I/O
+       port landed, not yet run on the merged design, a known issue)
    * - R6
      - The sample-set rule looked at address bits [7:0]. Bits [5:0] are the
        line offset, so it could not pick 16 sets in 1024, and L2s would treat
@@ -101,8 +101,9 @@ A failing test stays in ``make test`` and is listed in
        flush runs no dirty data stays in the LLC. Done waits for the B of
        every write.
      - ``top_r7_final_flush``, which ends with L2s holding lines
-       exclusively and compares memory alone after the flush (fails, known
-       issue: the full flush is not on main)
+       exclusively and compares memory alone after the flush (failed before
+       the full flush landed, not yet run on the merged design, a known
+       issue)
    * - R8
      - A double-bit error returns a line poisoned to a core, which later
        writes it back. The WB channel had no poison, so the LLC stored it
@@ -110,8 +111,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - Per-beat poison on WB and SNPRSP data, kept through the line buffers,
        the data array's poison pattern and WUSER.
-     - ``top_r8_poison_wb`` (fails, known issue: needs the full flush, not
-       on main)
+     - ``top_r8_poison_wb`` (failed before the full flush landed, not
+       yet run on the merged design, a known issue)
    * - R9
      - Partition 2's limit is lowered, or its mask moved to other ways.
        Every allocation replaces one of its own lines, so its occupancy never
@@ -123,7 +124,8 @@ A failing test stays in ``make test`` and is listed in
      - ``top_r9_partition_change``, ``top_uc4_partitions_stash`` and
        ``top_reclaim_mask_change``, with a monitor that checks every
        allocation and every cycle against the masks and limits in force
-       (all fail, known issue: partitions are not on main)
+       (all failed before partitions landed, not yet run on the
+       merged design, a known issue)
    * - R10
      - The first pipeline stage did arbitration, the address mux, an
        80-entry CAM and the chain link in one cycle, about 4.1 ns against a
@@ -150,8 +152,7 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - No decrement on a tag double-bit error. A reclaim walk or a full
        flush recounts.
-     - ``top_r12_tag_ue_occupancy`` (fails, known issue: partitions, the
-       reclaim walk and the full flush are not on main)
+     - ``top_r12_tag_ue_occupancy`` (not yet run, a known issue)
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
@@ -165,8 +166,9 @@ A failing test stays in ``make test`` and is listed in
      - The beat is rewritten with the poison pattern, which is not logged.
      - Unit test ``tb_data_array`` (passes). At the top level,
        ``top_uc5_error_injection`` (repeated reads) and ``top_scrub_errors``
-       (repeated scrub passes) count the error once (both fail, known issue:
-       see the known-issues list)
+       (repeated scrub passes) count the error once (``top_uc5_error_injection``
+       passes on the design before the features landed, ``top_scrub_errors``
+       not yet run)
    * - R15
      - A slice reset in mid-burst left the memory controller and the I/O
        master with half-done AXI transfers.
@@ -220,8 +222,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The LLC is walked before the SF. While a flush runs, every dirty
        result goes to memory and none allocates dirty. Done waits for every B.
-     - ``top_flush_under_traffic`` (fails, known issue: the full flush is
-       not on main)
+     - ``top_flush_under_traffic`` (failed before the full flush landed,
+       not yet run on the merged design, a known issue)
    * - S4
      - A double-bit error in an LLC tag way or an SF way invalidated the
        entry, and later reads of lines it covered got stale data from memory
