@@ -34,7 +34,7 @@ A failing test stays in ``make test`` and is listed in
      - A tracker retires only after its last W beat. The memory port keeps a
        write-pending table from AW to B, and any AR or AW for a pending line
        waits for that B.
-     - ``top_r1_mem_write_order`` (fails, known issue: its snoop part passes, its I/O and atomic parts need units not built).
+     - ``top_r1_mem_write_order`` (passes, snoop, I/O and atomic parts).
        ``top_miss_on_dirty_wbb`` (passes) reads a line whose write waits
        for W and then for B. ``top_mem_write_chain_order`` (fails, window
        not reached, see the protocol models).
@@ -58,8 +58,7 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
        passes skip owned ways and come back to them.
-     - ``top_r3_llc_victim_busy`` (failed before atomics, stash and set/way
-       maintenance landed, not yet run on the merged design, a known issue)
+     - ``top_r3_llc_victim_busy`` (passes, atomic, stash and set/way parts)
    * - R4
      - A dead dirty write-back drains to memory from a WBB. A ReadShared
        takes the line from the WBB, writes it and retires. A later ReadShared
@@ -80,8 +79,7 @@ A failing test stays in ``make test`` and is listed in
      - A write with the same AWID takes effect only after the previous one
        has every snoop answer and its data in place.
      - ``top_r5_io_same_id_order``, with ``top_io_same_line_ids`` for
-       same-ID and different-ID writes to one line (both failed before the I/O
-       port landed, not yet run on the merged design, a known issue)
+       same-ID and different-ID writes to one line (both pass)
    * - R6
      - The sample-set rule looked at address bits [7:0]. Bits [5:0] are the
        line offset, so it could not pick 16 sets in 1024, and L2s would treat
@@ -101,9 +99,8 @@ A failing test stays in ``make test`` and is listed in
        flush runs no dirty data stays in the LLC. Done waits for the B of
        every write.
      - ``top_r7_final_flush``, which ends with L2s holding lines
-       exclusively and compares memory alone after the flush (failed before
-       the full flush landed, not yet run on the merged design, a known
-       issue)
+       exclusively and compares memory alone after the flush (passes). Every
+       other top-level test but four ends with the same flush and comparison
    * - R8
      - A double-bit error returns a line poisoned to a core, which later
        writes it back. The WB channel had no poison, so the LLC stored it
@@ -111,8 +108,7 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - Per-beat poison on WB and SNPRSP data, kept through the line buffers,
        the data array's poison pattern and WUSER.
-     - ``top_r8_poison_wb`` (failed before the full flush landed, not
-       yet run on the merged design, a known issue)
+     - ``top_r8_poison_wb`` (passes)
    * - R9
      - Partition 2's limit is lowered, or its mask moved to other ways.
        Every allocation replaces one of its own lines, so its occupancy never
@@ -124,8 +120,7 @@ A failing test stays in ``make test`` and is listed in
      - ``top_r9_partition_change``, ``top_uc4_partitions_stash`` and
        ``top_reclaim_mask_change``, with a monitor that checks every
        allocation and every cycle against the masks and limits in force
-       (all failed before partitions landed, not yet run on the
-       merged design, a known issue)
+       (all three pass)
    * - R10
      - The first pipeline stage did arbitration, the address mux, an
        80-entry CAM and the chain link in one cycle, about 4.1 ns against a
@@ -153,7 +148,8 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - No decrement on a tag double-bit error. A reclaim walk or a full
        flush recounts.
-     - ``top_r12_tag_ue_occupancy`` (not yet run, a known issue)
+     - ``top_r12_tag_ue_occupancy`` (fails, known issue: the order of the
+       recount and the reclaim decision in a walk is not settled)
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
@@ -167,15 +163,13 @@ A failing test stays in ``make test`` and is listed in
      - The beat is rewritten with the poison pattern, which is not logged.
      - Unit test ``tb_data_array`` (passes). At the top level,
        ``top_uc5_error_injection`` (repeated reads) and ``top_scrub_errors``
-       (repeated scrub passes) count the error once (``top_uc5_error_injection``
-       passes on the design before the features landed, ``top_scrub_errors``
-       not yet run)
+       (repeated scrub passes) count the error once (both pass)
    * - R15
      - A slice reset in mid-burst left the memory controller and the I/O
        master with half-done AXI transfers.
      - Minor
      - The memory controller and the I/O master share the slice's reset.
-     - ``top_r15_reset_axi_busy`` (fails, known issue: needs the I/O port, not built).
+     - ``top_r15_reset_axi_busy`` (passes).
        ``top_reset_points`` (passes) resets with a memory burst half done,
        with the MSHRs nearly full and during the walk, under the reset port
        checker.
@@ -226,8 +220,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The LLC is walked before the SF. While a flush runs, every dirty
        result goes to memory and none allocates dirty. Done waits for every B.
-     - ``top_flush_under_traffic`` (failed before the full flush landed,
-       not yet run on the merged design, a known issue)
+     - ``top_flush_under_traffic`` and ``top_flush_traffic`` (see the known
+       issues in the README for their state)
    * - S4
      - A double-bit error in an LLC tag way or an SF way invalidated the
        entry, and later reads of lines it covered got stale data from memory
@@ -236,7 +230,7 @@ A failing test stays in ``make test`` and is listed in
      - The row gets a damaged mark. While it is set, reads in that set that
        miss the damaged array and get no owner data return poison. Software
        or a full flush clears the marks.
-     - ``top_tag_sf_ue_poison`` (fails at the mark clear, which is not built; listed as a known issue)
+     - ``top_tag_sf_ue_poison`` (passes, SF part and mark clear included)
 
 Testbench faults
 ================

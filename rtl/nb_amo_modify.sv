@@ -111,12 +111,17 @@ module nb_amo_modify
   logic [CountW-1:0] held_q;
   logic              out_pop;
 
+  // A write of the whole line gathered nothing, so its buffer is not read
+  logic slot_full;
+
+  assign slot_full  = (slot_req.kind == NB_MOD_MERGE) && slot_req.full;
   assign issue_beat = (slot_req.kind == NB_MOD_MERGE) ? merge_beat_q : slot_req.offset[5];
   assign issue_last = (slot_req.kind == NB_MOD_ATOMIC) || merge_beat_q;
 
-  assign alu_lb_rd_valid = slot_valid && (held_q != CountW'(FifoDepth));
+  assign alu_lb_rd_valid = slot_valid && !slot_full && (held_q != CountW'(FifoDepth));
   assign alu_lb_rd = '{trk: slot_id, beat: issue_beat};
-  assign issue_grant = alu_lb_rd_valid && lb_alu_rd_ready;
+  assign issue_grant = slot_valid && (held_q != CountW'(FifoDepth)) &&
+                       (slot_full || lb_alu_rd_ready);
   assign slot_ready = issue_grant && issue_last;
 
   assign mod_io_rd_valid = issue_grant && (slot_req.kind == NB_MOD_MERGE);
@@ -169,17 +174,19 @@ module nb_amo_modify
   nb_data_t                     merged_data;
   logic                         merged_poison;
   logic                         old_poison;
+  nb_data_t                     old_data;
   nb_amo_args_t                 alu_args;
 
   assign written_data = io_mod_rd_line.data[read_tag_q.beat];
   assign written_strb = io_mod_rd_line.strb[read_tag_q.beat];
-  assign old_poison   = lb_alu_rdata.poison || read_req_q.force_poison;
+  assign old_data     = read_req_q.full ? '0 : lb_alu_rdata.data;
+  assign old_poison   = !read_req_q.full && (lb_alu_rdata.poison || read_req_q.force_poison);
 
   // A beat written in full drops any poison; a partly written one keeps it
   always_comb begin
     for (int byte_index = 0; byte_index < NB_STRB_W; byte_index++) begin
       merged_data[8*byte_index+:8] = written_strb[byte_index] ?
-          written_data[8*byte_index+:8] : lb_alu_rdata.data[8*byte_index+:8];
+          written_data[8*byte_index+:8] : old_data[8*byte_index+:8];
     end
     merged_poison = (written_strb != '1) && old_poison;
   end

@@ -58,6 +58,7 @@ package nb_io_pkg;
 
   typedef struct packed {
     nb_mod_kind_e                kind;
+    logic                        full;
     logic                        force_poison;
     logic [NB_LINE_OFFSET_W-1:0] offset;
     nb_amo_op_e                  amo_op;

@@ -686,6 +686,8 @@ module nb_trackers
   always_comb begin
     for (int m = 0; m < NB_MSHRS; m++) begin
       trk_mod_payload[m].kind         = (rec[m].op == NB_OP_IO_WRITE) ? NB_MOD_MERGE : NB_MOD_ATOMIC;
+      trk_mod_payload[m].full         = (rec[m].op == NB_OP_IO_WRITE) &&
+                                        nb_io_txn_full(rec[m].txn);
       trk_mod_payload[m].force_poison = dat_poison[m];
       trk_mod_payload[m].offset       = rec[m].offset;
       trk_mod_payload[m].amo_op       = rec[m].amo_op;

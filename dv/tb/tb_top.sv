@@ -2102,6 +2102,10 @@ module tb_top
     test_started = 1'b1;
     wait (test_finished);
 
+    // Every test ends with a full flush through the registers, after which
+    // memory alone must hold the scoreboard's value of every line
+    if (!test_failed && !$test$plusargs("no_final_flush")) final_flush_compare();
+
     // Everything outstanding must drain cleanly
     wait_cycles(50);
     if (!u_mem.mem_idle()) tb_fail("memory transfers still outstanding at the end");

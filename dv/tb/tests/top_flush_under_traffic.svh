@@ -27,7 +27,8 @@ task automatic top_flush_under_traffic();
       for (int core = 0; core < NB_CORES; core++) begin
         fork
           automatic int worker = core;
-          owner_traffic(worker, 200, 50, 400 + worker);
+          // Long enough to outlast a flush of about 34,000 cycles
+          owner_traffic(worker, 600, 50, 400 + worker);
         join_none
       end
       wait fork;

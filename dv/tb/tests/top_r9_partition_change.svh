@@ -5,11 +5,11 @@
 // limit, and the data of every reclaimed line is in memory.
 
 task automatic r9_fill(input int core, input int first_set, input int sets, input int tags,
-                       input int number);
+                       input int number, input int tag_base = 100);
   for (int tag = 0; tag < tags; tag++) begin
     for (int set = first_set; set < first_set + sets; set++) begin
       nb_addr_t address;
-      address = llc_line(set, 100 + tag, 13);
+      address = llc_line(set, tag_base + tag, 13);
       l2_store(core, address, store_value(core, number, address));
       evict_wait(core, address);
     end
@@ -17,13 +17,14 @@ task automatic r9_fill(input int core, input int first_set, input int sets, inpu
 endtask
 
 task automatic r9_check_memory(input int core, input int first_set, input int sets,
-                               input int tags, input int number, input string what);
+                               input int tags, input int number, input string what,
+                               input int tag_base = 100);
   for (int tag = 0; tag < tags; tag++) begin
     for (int set = first_set; set < first_set + sets; set++) begin
       nb_addr_t address;
       nb_llc_entry_t entry;
       int way;
-      address = llc_line(set, 100 + tag, 13);
+      address = llc_line(set, tag_base + tag, 13);
       if (!llc_entry_of(address, entry, way) && memory_word(address) != store_value(
               core, number, address
           ))
@@ -89,7 +90,9 @@ task automatic top_r9_partition_change();
   // Refill ways 4 to 7, then lower the limit below the occupancy
   r9_fill(4, 40, 8, 4, 2);
   wait_quiet();
-  tb_check(part_count[2] >= 24, $sformatf(
+  // Dead write-backs may bypass and partition 0 keeps some of ways 4 to 7, so
+  // the refill need not reach 32 lines. The drop only has to start above 6.
+  tb_check(part_count[2] > 6, $sformatf(
            "partition 2 holds only %0d lines before the limit drop", part_count[2]));
   part_write(2, 16'h00F0, 16'd6);
   part_wait_reclaim();

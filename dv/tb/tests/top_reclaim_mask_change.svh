@@ -32,7 +32,8 @@ task automatic top_reclaim_mask_change();
         end
       end
     end
-    r9_fill(6, 50, 32, 2, 1);
+    // Partition 1's lines are its own, apart from partition 4's
+    r9_fill(6, 50, 32, 2, 1, 160);
   join
   wait_quiet();
   $display("before the walks: partition 4 holds %0d lines, partition 1 holds %0d", part_count[4],
@@ -70,7 +71,7 @@ task automatic top_reclaim_mask_change();
     end
   end
   r9_check_memory(4, 50, 32, 3, 1, "partition 4 after the walks");
-  r9_check_memory(6, 50, 32, 2, 1, "partition 1 after the walks");
+  r9_check_memory(6, 50, 32, 2, 1, "partition 1 after the walks", 160);
   part_check_registers("after the walks");
   part_monitor_on = 1'b0;
 endtask

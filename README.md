@@ -67,7 +67,11 @@ back-invalidations, cleanup and data passes), the 48 MSHRs and 32 WBBs with
 the hazard CAM, wait chains and read-after-write forwarding, the snoop engine,
 the four data banks with SECDED and poison, the line buffers, the AXI4 memory
 port with its write-pending table, the DAT and RSP egress, and the APB
-registers for identification, status, errors and caps.
+registers for identification, status, errors and caps. The trackers follow
+the ordering rules that the protocol models settled (doc/protocol_models.rst):
+victim and back-invalidation buffers are placed behind the chain members that
+have passed, memory requests leave only from a chain's head, a re-pass that no
+longer heads its chain is squashed, and forwarding is limited to reads.
 
 Replacement and learning follow the hierarchy-aware policy: dead hints and
 the allocate, send-to-memory or drop decision for write-backs and notices,
@@ -80,7 +84,8 @@ Partitions and maintenance are built as well: 16 partitions with way masks,
 occupancy limits and live occupancy counts that act on victim choice, reclaim
 walks after a mask or limit is narrowed, range clean and clean-invalidate
 (coherent, through the SF), set/way clean and clean-invalidate, the full flush
-under traffic with its flush rule for dirty write-backs, the damaged-mark
+under traffic, during which dirty write-backs, atomic results and I/O writes
+go to memory, the damaged-mark
 clear, the patrol scrubber, and the maintenance, partition and scrubber
 registers.
 
@@ -94,8 +99,12 @@ bursts into line operations under `IO_CAP`, keeps writes of one AWID visible
 in order, serves coherent read-once reads, and answers WRAP, FIXED and
 oversized bursts with SLVERR.
 
-`make synth` has not yet finished a run of the current RTL, and no layout has
-been made.
+Every top-level test but four (see the known issues) ends with a full flush
+through the registers, after which memory alone must hold the scoreboard's
+value of every line.
+
+`make synth` has not finished a run of the current RTL, and no layout has been
+made.
 
 ### Measured results
 
@@ -105,21 +114,22 @@ been made.
 | Random hits over all banks | at least 90% of a line every two cycles | 100% | `make test` (top_hit_bandwidth) |
 | AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
+| Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
+| Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
 
-All figures are at `LLC_SETS=256` in Verilator. No timing, area or layout
-figure of the current RTL exists yet: the full-size `make synth` run was still
-in technology mapping when these figures were taken, and `make pnr` was not
-run. doc/physical.rst gives the state of both.
+All simulation figures are at `LLC_SETS=256` in Verilator. No timing, area
+or layout figure of the current RTL exists: `make synth` of the full-size
+slice did not finish within the time it was given (it was still in
+technology mapping), and `make pnr` was not run. doc/physical.rst gives the
+state of both and the figures of older diagnostic runs.
 
-The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py` on the
-shared machine. Thirteen were killed by their unit tests and two survived
-(M10 and M15), both waived in `dv/mutants/waivers.tsv` because no legal
-stimulus can tell them from the design. The builds of M16 to M20 ran past the
-runner's time-out, which it then wrongly reported as build failures (fixed
-since). Run by hand on the binaries that finished later, M16, M17 and M18 were
-killed and M19 survived. M19 (`>` to `>=` in a cap clamp of nb_mem_port) gives
-the same value for every input, and `dv/mutants/equiv.py` is there to prove
-that with eqy, but the proof was not run. M20 has not been run.
+The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py`. Sixteen
+were killed by their unit tests (M16 to M18 by hand on binaries built after
+the runner's time-out, which is fixed since), two are waived in
+`dv/mutants/waivers.tsv` because no legal stimulus can tell them from the
+design (M10 and M15), M19 (`>` to `>=` in a cap clamp of nb_mem_port) gives
+the same value for every input but its eqy proof (`dv/mutants/equiv.py`) was
+not run, and M20 has not been run.
 
 ### Known issues
 
@@ -128,23 +138,16 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 
 | Issue | Reason |
 |---|---|
-| top_random_16core, top_reset_under_traffic | after the L2s write everything back, the scoreboard's backdoor decode of a few dirty LLC copies flags beat 1 as poisoned, while core reads of every word before and after the write-back see no poison; either that decode or the stored check bits are wrong, and the fault is not located yet |
-| top_tag_sf_ue_poison | counts and poisoned reads pass; the test then clears the damaged marks, and that clear is not built |
-| top_r1_mem_write_order | the snoop and I/O parts pass; the atomic part relies on zero way masks to force the result to memory, and partitions are not built |
-| top_r3_llc_victim_busy | the atomic part passes; the scoreboard is not told of I/O writes by the I/O master model, and the set/way part needs maintenance |
-| `IO_CAP`, I/O error count | the register block does not export `NB_MSHR_CAPS.IO_CAP` yet, so the I/O slave uses its reset value 8; I/O and reserved-atomic error events share the ingress's event input and are sent in cycles it leaves free |
-| I/O issue rate | the I/O slave offers one line operation at a time and waits until it has taken effect, about one line every six cycles |
-| top_r8_poison_wb | needs the full flush, which is not built |
-| Full flush under traffic, R7 and R9 tests | maintenance and partitions are not built, so top_r7_final_flush, top_flush_under_traffic and top_r9_partition_change are not written |
-| End-of-test memory check | without the full flush, tests compare memory with the dirty LLC copies laid over it through the backdoor, not memory alone after a flush as the requirements ask |
+| top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
+| top_r12_tag_ue_occupancy | the order of the recount and the reclaim decisions within one walk is not settled in the specification; the test and the RTL read it differently (see the known-issues file) |
+| End-of-test flush | four tests skip the final flush comparison (`+no_final_flush` in `top_tests.txt`): top_r8_poison_wb, top_tag_sf_ue_poison and top_scrub_smoke inject errors into clean lines, whose poisoned LLC copy a flush drops while memory keeps the good data, which the scoreboard does not model; top_policy_exact checks every snoop against its one-request model, which has no flush |
 | Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
-| `NB_DAMAGE_CTRL.CLEAR` | has no effect; clearing the damaged marks needs a walk of every row that is not built |
-| CI time | `make lint test elab` takes longer than the ten minutes aimed at, mostly building the top-level testbench |
-| Unit test build time | unit testbench builds take 30 to 100 s each on a loaded machine, above the 30 s aimed at |
-| Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not yet measured |
+| Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not measured |
 | Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
-| Layout | no unit and no slice has been laid out; the slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
-| Mutants | 20 of the 30 rows are drawn (from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim); the units in flux have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI, because its run time on eight cores could not be measured on the shared machine (builds there took up to an hour each) and M19 and M20 are undecided |
-| Protocol model findings | the models found four faults in the plan (a victim queued behind a waiting tracker, same-line writes leaving before their AW order is fixed, a re-pass issued just before an insertion, forwarding from a stale WBB); the rules are in doc/protocol_models.rst, the RTL does not follow them yet and their directed tests are not written |
-| Formal, coverage | not started; they join CI once every unit runs at the top level |
-
+| Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
+| Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
+| Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
+| Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
+| Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
+| I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
+| Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
