@@ -100,7 +100,7 @@ A failing test stays in ``make test`` and is listed in
        every write.
      - ``top_r7_final_flush``, which ends with L2s holding lines
        exclusively and compares memory alone after the flush (passes). Every
-       other top-level test but four ends with the same flush and comparison
+       other top-level test but six ends with the same flush and comparison
    * - R8
      - A double-bit error returns a line poisoned to a core, which later
        writes it back. The WB channel had no poison, so the LLC stored it
