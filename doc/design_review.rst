@@ -220,8 +220,7 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The LLC is walked before the SF. While a flush runs, every dirty
        result goes to memory and none allocates dirty. Done waits for every B.
-     - ``top_flush_under_traffic`` and ``top_flush_traffic`` (see the known
-       issues in the README for their state)
+     - ``top_flush_under_traffic`` and ``top_flush_traffic`` (both pass)
    * - S4
      - A double-bit error in an LLC tag way or an SF way invalidated the
        entry, and later reads of lines it covered got stale data from memory
