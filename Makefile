@@ -11,7 +11,7 @@ RTL_F     := rtl/nb_llc.f
 TOP       := nb_llc_slice
 WAIVERS   := rtl/lint_waivers.vlt $(wildcard rtl/lint_waivers_*.vlt)
 
-.PHONY: all lint test elab mutants model synth pnr clean
+.PHONY: all lint test coverage elab mutants model synth pnr clean
 
 all: lint test elab
 
@@ -23,6 +23,12 @@ lint:
 
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
+
+# Every test again on builds with line, branch and cover-point counters.
+# The counters slow the simulation, so a test gets more time than in make test.
+coverage:
+	BUILD=$(BUILD) JOBS=$(JOBS) COVERAGE=1 TEST_TIMEOUT=1800 bash dv/run_tests.sh
+	python3 dv/coverage/report.py --build $(BUILD)/coverage --exclusions dv/coverage/exclusions.txt
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -6,18 +6,29 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 BUILD=${BUILD:-build}
 case $BUILD in /*) ;; *) BUILD=$ROOT/$BUILD ;; esac
-BUILD=$BUILD/test
+COVERAGE=${COVERAGE:-0}
+if [ "$COVERAGE" = 1 ]; then
+  BUILD=$BUILD/coverage
+else
+  BUILD=$BUILD/test
+fi
 JOBS=${JOBS:-$(nproc)}
-# Builds running at once; each Verilator build also compiles on -j 2
+# Unit builds running at once; each compiles on -j 2
 BUILD_JOBS=${BUILD_JOBS:-$(( (JOBS + 1) / 2 ))}
 TEST_TIMEOUT=${TEST_TIMEOUT:-600}
 TOP_LIST=dv/tests/cases/top_tests.txt
 KNOWN=dv/tests/cases/known_issues.txt
+TIMES=dv/tests/cases/test_times.txt
 mkdir -p "$BUILD/logs" "$BUILD/results"
-rm -f "$BUILD"/results/*
+rm -f "$BUILD"/results/* "$BUILD/logs/run_times.txt"
 
 VFLAGS=(--binary --timing --assert --timescale 1ns/1ps -Wno-fatal
-        --x-assign unique --x-initial unique -j 2)
+        --x-assign unique --x-initial unique)
+if [ "$COVERAGE" = 1 ]; then
+  VFLAGS+=(--coverage-line --coverage-user)
+  mkdir -p "$BUILD/data"
+  rm -f "$BUILD"/data/*
+fi
 
 # Build: one binary per unit testbench, one for the top level
 build() {  # name top filelist extra...
@@ -33,12 +44,20 @@ build() {  # name top filelist extra...
   return 1
 }
 
-# Run: result file holds "PASS" or "FAIL <reason>"
-run() {  # key binary args...
-  local key=$1 binary=$2 log=$BUILD/logs/$1.log status reason
-  shift 2
+# Each build leaves a marker when it ends and another when it succeeds
+build_bg() {  # name top filelist extra...
+  local name=$1
+  build "$@" && touch "$BUILD/$name.ok"
+  touch "$BUILD/$name.done"
+}
+
+# Run: result file holds "PASS" or "FAIL <reason>", and the run time is logged
+run() {  # name key binary args...
+  local name=$1 key=$2 binary=$3 log=$BUILD/logs/$2.log start=$SECONDS status reason
+  shift 3
   timeout "$TEST_TIMEOUT" "$binary" "$@" > "$log" 2>&1
   status=$?
+  echo "$name $((SECONDS - start))" >> "$BUILD/logs/run_times.txt"
   if [ $status -eq 0 ] && grep -qx 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
     echo PASS > "$BUILD/results/$key"
     return
@@ -50,59 +69,100 @@ run() {  # key binary args...
   echo "FAIL $reason" > "$BUILD/results/$key"
 }
 
-# Builds run side by side: the top-level testbench first, because it takes
-# longest, then one per unit testbench. Each leaves a marker when it succeeds.
-build_bg() {  # name top filelist extra...
-  local name=$1
-  build "$@" && touch "$BUILD/$name.ok"
-}
-rm -f "$BUILD"/*.ok
-# The L2 models' tasks are inlined into very large C++ functions, which gcc
-# compiles many times faster without optimization.
-build_bg top tb_top dv/tb/files.f -GLLC_SETS=256 -CFLAGS -O0 -j "$JOBS" &
+rm -f "$BUILD"/*.ok "$BUILD"/*.done
+
+# The top-level build is on the critical path, so it gets every core. Its
+# largest C++ files hold one test process each with every task inlined, and
+# gcc compiles those many times faster without optimization.
+build_bg top tb_top dv/tb/files.f -GLLC_SETS=256 -j "$JOBS" \
+  --output-groups 0 -CFLAGS -O0 &
+top_pid=$!
+
+# Unit builds run beside it at lower priority and only take the cores that
+# the top-level build leaves idle, most of all while it is being verilated.
 units=()
 for list in dv/unit/*/files.f; do
   [ -e "$list" ] || continue
-  unit=$(basename "$(dirname "$list")")
-  units+=("$unit")
-  while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
-  build_bg "unit_$unit" "tb_$unit" "$list" -CFLAGS -O1 &
+  units+=("$(basename "$(dirname "$list")")")
 done
-wait
-echo "builds done after ${SECONDS}s"
+(
+  renice --relative 10 -p $BASHPID > /dev/null
+  for unit in "${units[@]}"; do
+    while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
+    build_bg "unit_$unit" "tb_$unit" "dv/unit/$unit/files.f" -j 2 -CFLAGS -O1 &
+  done
+  wait
+) &
+units_pid=$!
 
 # Test list: unit tests first, then every line of the top-level list
 names=()
-commands=()
+binaries=()
+programs=()
+arguments=()
 for unit in "${units[@]}"; do
   names+=("tb_$unit")
-  if [ -e "$BUILD/unit_$unit.ok" ]; then
-    commands+=("$BUILD/unit_$unit/Vtb_$unit +seed=1 +verilator+seed+1 +verilator+rand+reset+2")
-  else
-    commands+=("")
-  fi
+  binaries+=("unit_$unit")
+  programs+=("$BUILD/unit_$unit/Vtb_$unit")
+  arguments+=("+seed=1 +verilator+seed+1 +verilator+rand+reset+2")
 done
-
 while read -r name seed extra; do
   case $name in ''|\#*) continue ;; esac
   names+=("$name:$seed")
-  if [ -e "$BUILD/top.ok" ]; then
-    commands+=("$BUILD/top/Vtb_top +test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra")
-  else
-    commands+=("")
-  fi
+  binaries+=("top")
+  programs+=("$BUILD/top/Vtb_top")
+  arguments+=("+test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra")
 done < "$TOP_LIST"
 
-# Run in parallel, JOBS at a time
-for i in "${!names[@]}"; do
-  key=${names[$i]//[:\/]/_}
-  if [ -z "${commands[$i]}" ]; then
+# Start order: longest first by the committed run times, and a test with no
+# recorded time ahead of them all, because it may be the longest
+declare -A seconds=()
+if [ -e "$TIMES" ]; then
+  while read -r name time; do
+    case $name in ''|\#*) continue ;; esac
+    seconds[$name]=$time
+  done < "$TIMES"
+else
+  echo "no $TIMES, so the tests start in list order"
+fi
+order=()
+while read -r _ i; do
+  order+=("$i")
+done < <(for i in "${!names[@]}"; do
+  echo "${seconds[${names[$i]}]:-999999} $i"
+done | sort -s -k1,1nr)
+
+wait $top_pid
+echo "top-level build done after ${SECONDS}s"
+
+# Run in parallel, JOBS at a time. A unit test whose build is still running
+# is put off until the unit builds are done.
+start_test() {  # index
+  local i=$1 name key
+  name=${names[$i]}
+  key=${name//[:\/]/_}
+  if [ ! -e "$BUILD/${binaries[$i]}.ok" ]; then
     echo "FAIL build failed" > "$BUILD/results/$key"
-    continue
+    return
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
+  coverage_file=()
+  [ "$COVERAGE" = 1 ] && coverage_file=("+verilator+coverage+file+$BUILD/data/$key.dat")
   # shellcheck disable=SC2086
-  run "$key" ${commands[$i]} &
+  run "$name" "$key" "${programs[$i]}" ${arguments[$i]} "${coverage_file[@]}" &
+}
+put_off=()
+for i in "${order[@]}"; do
+  if [ -e "$BUILD/${binaries[$i]}.done" ]; then
+    start_test "$i"
+  else
+    put_off+=("$i")
+  fi
+done
+wait $units_pid
+echo "unit builds done after ${SECONDS}s"
+for i in "${put_off[@]}"; do
+  start_test "$i"
 done
 wait
 
