@@ -75,53 +75,60 @@ def run_tool(arguments):
                             + completed.stdout + completed.stderr)
 
 
+def relative(path, root):
+    return os.path.relpath(os.path.realpath(os.path.join(root, path)), root)
+
+
 def read_info(path, root):
-    """Per RTL file: {line: hits} and {(line, block, branch): hits} from lcov data."""
+    """Per file, {line: hits} from the lcov data that verilator_coverage writes."""
     files = {}
     current = None
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if text.startswith("SF:"):
-                name = os.path.relpath(os.path.realpath(text[3:]), root)
-                current = files.setdefault(name, {"lines": {}, "branches": {}})
+                current = files.setdefault(relative(text[3:], root), {})
             elif text.startswith("DA:"):
                 line, hits = text[3:].split(",")[:2]
-                lines = current["lines"]
-                lines[int(line)] = lines.get(int(line), 0) + int(hits)
-            elif text.startswith("BRDA:"):
-                line, block, branch, hits = text[5:].split(",")
-                count = 0 if hits == "-" else int(hits)
-                branches = current["branches"]
-                point = (int(line), block, branch)
-                branches[point] = branches.get(point, 0) + count
+                current[int(line)] = current.get(int(line), 0) + int(hits)
             elif text == "end_of_record":
                 current = None
-            elif re.match(r"^(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH):", text) or not text:
+            elif re.match(r"^(TN|BRDA|BRF|BRH|LF|LH):", text) or not text:
                 continue
             else:
                 raise CoverageError(f"{path}:{number}: unexpected line '{text}'")
     return files
 
 
-def read_user_points(path):
-    """Cover points from --coverage-user, as {name: hits}."""
+def read_points(path, root):
+    """Branch arms per file as {(line, column, arm): hits}, and cover points as {name: hits}.
+
+    Every instance of a module has its own points, and a point counts as hit
+    when any instance hit it.
+    """
+    branches = {}
     points = {}
     with open(path, encoding="latin-1") as handle:
         for number, text in enumerate(handle, 1):
-            if not text.startswith("C '"):
-                if text.startswith("#") or not text.strip():
-                    continue
-                raise CoverageError(f"{path}:{number}: unexpected line")
+            if text.startswith("#") or not text.strip():
+                continue
             match = re.match(r"^C '(.*)' (\d+)\s*$", text)
             if not match:
                 raise CoverageError(f"{path}:{number}: unexpected coverage record")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-            if not fields.get("page", "").startswith("v_user"):
-                continue
-            name = f"{fields.get('h', '?')}.{fields.get('o', '?')} ({fields.get('f', '?')}:{fields.get('l', '?')})"
-            points[name] = points.get(name, 0) + int(match.group(2))
-    return points
+            hits = int(match.group(2))
+            kind = fields.get("page", "").split("/")[0]
+            if kind == "v_branch":
+                name = relative(fields["f"], root)
+                point = (int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+                file_branches = branches.setdefault(name, {})
+                file_branches[point] = max(file_branches.get(point, 0), hits)
+            elif kind == "v_user":
+                name = f"{fields.get('o', '?')} ({fields.get('f', '?')}:{fields.get('l', '?')})"
+                points[name] = max(points.get(name, 0), hits)
+            elif kind not in ("v_line", "v_toggle", "v_expr"):
+                raise CoverageError(f"{path}:{number}: unknown coverage type '{kind}'")
+    return branches, points
 
 
 def percent(hit, total):
@@ -142,23 +149,23 @@ def main():
     run_tool(["--write", merged] + data)
     run_tool(["--write-info", info, merged])
     files = read_info(info, root)
-    points = read_user_points(merged)
+    branches, points = read_points(merged, root)
 
     # Per-file table of the RTL
     rows = []
     total = {"line_hit": 0, "lines": 0, "branch_hit": 0, "branches": 0}
-    for name in sorted(files):
+    for name in sorted(set(files) | set(branches)):
         if not name.startswith("rtl/"):
             continue
-        lines = {line: hits for line, hits in files[name]["lines"].items()
-                 if not excluded(exclusions, name, line)}
-        branches = {point: hits for point, hits in files[name]["branches"].items()
-                    if not excluded(exclusions, name, point[0])}
-        if not lines and not branches:
+        lines = [hits for line, hits in files.get(name, {}).items()
+                 if not excluded(exclusions, name, line)]
+        arms = [hits for point, hits in branches.get(name, {}).items()
+                if not excluded(exclusions, name, point[0])]
+        if not lines and not arms:
             continue
         row = {"name": name,
-               "line_hit": sum(1 for hits in lines.values() if hits > 0), "lines": len(lines),
-               "branch_hit": sum(1 for hits in branches.values() if hits > 0), "branches": len(branches)}
+               "line_hit": sum(1 for hits in lines if hits > 0), "lines": len(lines),
+               "branch_hit": sum(1 for hits in arms if hits > 0), "branches": len(arms)}
         rows.append(row)
         for field in total:
             total[field] += row[field]
