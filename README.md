@@ -49,9 +49,28 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the slice at both sizes |
 | `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
+| `make coverage` | every test again on builds with Verilator line, branch and cover-point counters, then per-file line and branch coverage of `rtl/` against the 90% required (`dv/coverage/report.py`) |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit test, outside CI for now |
 | `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
+
+CI (`.ci/run`) runs `make lint test elab` and then `make coverage`. In
+`make test` the top-level testbench is built on every core while the unit
+testbenches build beside it at lower priority, and the top-level tests start
+as soon as their binary is ready, longest first by the run times in
+`dv/tests/cases/test_times.txt`. Each run logs its own times in
+`build/test/logs/run_times.txt`, which is copied over that file when tests
+are added or change length. A test missing from the file starts first.
+
+`make coverage` runs the same list on builds with `--coverage-line` and
+`--coverage-user`, merges the data with `verilator_coverage` and prints the
+line and branch coverage of each file in `rtl/`. A line or branch arm counts
+as covered when any test hit it in any instance. Exclusions, each with its
+reason, are in `dv/coverage/exclusions.txt`. A test that fails stops before
+it writes its data, so its coverage is left out and the report names it. A
+passing test without data, an unreadable record or a tool error fails the
+target. A figure below 90% is printed as UNMET and listed under the known
+issues, and it does not fail CI.
 
 The slice takes one parameter, `LLC_SETS`: 2048 for the full 2 MiB slice,
 256 for the 256 KiB build used by layout and by the tests. The snoop filter
