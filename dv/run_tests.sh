@@ -22,7 +22,7 @@ TIMES=dv/tests/cases/test_times.txt
 mkdir -p "$BUILD/logs" "$BUILD/results"
 rm -f "$BUILD"/results/* "$BUILD/logs/run_times.txt"
 
-VFLAGS=(--binary --timing --assert --timescale 1ns/1ps -Wno-fatal
+VFLAGS=(--cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal
         --x-assign unique --x-initial unique)
 if [ "$COVERAGE" = 1 ]; then
   VFLAGS+=(--coverage-line --coverage-user)
@@ -30,22 +30,25 @@ if [ "$COVERAGE" = 1 ]; then
   rm -f "$BUILD"/data/*
 fi
 
-# Build: one binary per unit testbench, one for the top level
-build() {  # name top filelist extra...
-  local name=$1 top=$2 list=$3
-  shift 3
-  rm -rf "$BUILD/$name"
-  if verilator "${VFLAGS[@]}" "$@" --top-module "$top" -f "$list" \
-       -Mdir "$BUILD/$name" -o "V$top" > "$BUILD/logs/build_$name.log" 2>&1; then
+# Build: one binary per unit testbench, one for the top level. Verilator
+# exits before the C++ compile rather than hold its memory (over 1 GB for
+# the top level) for the whole of it.
+build() {  # name top filelist jobs extra...
+  local name=$1 top=$2 list=$3 jobs=$4 log=$BUILD/logs/build_$1.log
+  shift 4
+  rm -rf "${BUILD:?}/$name"
+  if verilator "${VFLAGS[@]}" -j "$jobs" "$@" --top-module "$top" -f "$list" \
+       -Mdir "$BUILD/$name" -o "V$top" > "$log" 2>&1 &&
+     MAKEFLAGS= make -C "$BUILD/$name" -f "V$top.mk" -j "$jobs" >> "$log" 2>&1; then
     return 0
   fi
-  echo "build of $name failed, see $BUILD/logs/build_$name.log"
-  grep -m 3 '%Error' "$BUILD/logs/build_$name.log"
+  echo "build of $name failed, see $log"
+  grep -m 3 '%Error\|error:' "$log"
   return 1
 }
 
 # Each build leaves a marker when it ends and another when it succeeds
-build_bg() {  # name top filelist extra...
+build_bg() {  # name top filelist jobs extra...
   local name=$1
   build "$@" && touch "$BUILD/$name.ok"
   touch "$BUILD/$name.done"
@@ -74,8 +77,8 @@ rm -f "$BUILD"/*.ok "$BUILD"/*.done
 # The top-level build is on the critical path, so it gets every core. Its
 # largest C++ files hold one test process each with every task inlined, and
 # gcc compiles those many times faster without optimization.
-build_bg top tb_top dv/tb/files.f -GLLC_SETS=256 -j "$JOBS" \
-  --output-groups 0 -CFLAGS -O0 &
+build_bg top tb_top dv/tb/files.f "$JOBS" -GLLC_SETS=256 --output-groups 0 \
+  -CFLAGS -O0 &
 top_pid=$!
 
 # Unit builds run beside it at lower priority and only take the cores that
@@ -89,7 +92,7 @@ done
   renice --relative 10 -p $BASHPID > /dev/null
   for unit in "${units[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
-    build_bg "unit_$unit" "tb_$unit" "dv/unit/$unit/files.f" -j 2 -CFLAGS -O1 &
+    build_bg "unit_$unit" "tb_$unit" "dv/unit/$unit/files.f" 2 -CFLAGS -O1 &
   done
   wait
 ) &
