@@ -165,9 +165,10 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
 | Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
-| Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
+| Formal | not started. SymbiYosys proofs of the three tracker properties are not built |
+| Coverage | `make coverage` has not finished a run, so no line or branch figure of the RTL exists. No cover point is declared yet, by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
 | Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
 | Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
-| CI time | `.ci/run` on a clean clone took about 650 s on eight cores (lint 12 s, test 619 s, elab 15 s), above the ten minutes aimed at |
+| CI time | `.ci/run` on a clean clone took about 650 s on eight cores (lint 12 s, test 619 s, elab 15 s), above the ten minutes aimed at. `make test` now builds the top level first on every core with its C++ files ungrouped, keeps the unit builds at lower priority, frees Verilator's memory before the C++ compile and starts the longest tests first, but it has not been timed since, so whether it meets ten minutes is not known. `dv/tests/cases/test_times.txt` does not exist yet, so the tests start in list order until a timed run provides it. The compile cannot finish before its largest C++ function, the process of top_io_smoke with every task inlined (about 234,000 lines in one coroutine), whatever the core count. `--output-split-cfuncs` split coroutines in a small example, but it was not tried on the testbench |
 | Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
