@@ -115,7 +115,10 @@ def read_points(path, root):
             match = re.match(r"^C '(.*)' (\d+)\s*$", text)
             if not match:
                 raise CoverageError(f"{path}:{number}: unexpected coverage record")
-            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item]
+            if any(len(item) != 2 for item in items):
+                raise CoverageError(f"{path}:{number}: unexpected coverage record")
+            fields = dict(items)
             hits = int(match.group(2))
             kind = fields.get("page", "").split("/")[0]
             if kind == "v_branch":
