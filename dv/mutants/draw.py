@@ -1,14 +1,15 @@
 #!/usr/bin/env python3
 """Draw mutant lines with shuf and append their rows to table.tsv.
 
-Every candidate line is a statement of one of the files below to which at
-least one operator of OPERATORS applies. Candidates are split into control
+Every candidate line is a statement of one of the files below, in an area
+that has no rows yet, to which at least one operator of OPERATORS applies. Candidates are split into control
 and data lines, shuf draws half of the rows from each (with a fixed random
 source, so a draw can be repeated), and the operator of each row is the
 first applicable one in a seeded shuffle of the list. Rows already in the
 table are never drawn again, and existing rows are never changed.
 
     dv/mutants/draw.py --count 20 --seed 1
+    dv/mutants/draw.py --count 10 --seed 2
 """
 
 import argparse
@@ -21,27 +22,61 @@ import sys
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 
-# Files open to mutation, with the unit test that runs against them. The RAM
-# wrappers' synthesis branches are tested over macro models (ram_tiles),
-# their simulation models by the plain RAM test.
+# Files open to mutation: the area each belongs to and the test that runs
+# against it. A unit testbench is named tb_<unit>; a file of an area without
+# one names a line of dv/tests/cases/top_tests.txt (test, seed, plusargs).
+# The RAM wrappers' synthesis branches are tested over macro models
+# (ram_tiles), their simulation models by the plain RAM test.
 FILES = {
-    "rtl/nb_data_bank.sv": "data_array",
-    "rtl/nb_data_array.sv": "data_array",
-    "rtl/nb_ecc_pkg.sv": "data_array",
-    "rtl/nb_ram_sp.sv": "ram",
-    "rtl/nb_ram_sp_staged.sv": "ram",
-    "rtl/nb_ram_1r1w.sv": "ram",
-    "rtl/nb_line_buf.sv": "line_buf",
-    "rtl/nb_lb_copy.sv": "line_buf",
-    "rtl/nb_lb_fill_fifo.sv": "line_buf",
-    "rtl/nb_mem_port.sv": "mem_port",
-    "rtl/nb_mem_rd.sv": "mem_port",
-    "rtl/nb_mem_wr.sv": "mem_port",
-    "rtl/nb_mem_fifo.sv": "mem_port",
-    "rtl/nb_mem_rr_pick.sv": "mem_port",
-    "rtl/nb_egress.sv": "egress",
-    "rtl/nb_srrip.sv": "srrip",
-    "rtl/nb_sf_victim.sv": "srrip",
+    "rtl/nb_data_bank.sv": ("data array", "data_array"),
+    "rtl/nb_data_array.sv": ("data array", "data_array"),
+    "rtl/nb_ecc_pkg.sv": ("data array", "data_array"),
+    "rtl/nb_ram_sp.sv": ("ram", "ram"),
+    "rtl/nb_ram_sp_staged.sv": ("ram", "ram"),
+    "rtl/nb_ram_1r1w.sv": ("ram", "ram"),
+    "rtl/nb_line_buf.sv": ("line buffer", "line_buf"),
+    "rtl/nb_lb_copy.sv": ("line buffer", "line_buf"),
+    "rtl/nb_lb_fill_fifo.sv": ("line buffer", "line_buf"),
+    "rtl/nb_mem_port.sv": ("memory port", "mem_port"),
+    "rtl/nb_mem_rd.sv": ("memory port", "mem_port"),
+    "rtl/nb_mem_wr.sv": ("memory port", "mem_port"),
+    "rtl/nb_mem_fifo.sv": ("memory port", "mem_port"),
+    "rtl/nb_mem_rr_pick.sv": ("memory port", "mem_port"),
+    "rtl/nb_egress.sv": ("egress", "egress"),
+    "rtl/nb_trk_alloc.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_cam.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_complete.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_errors.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_find_first.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_pkg.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_prefix_or.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_rr_pick.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_slot.sv": ("trackers", "trackers"),
+    "rtl/nb_trk_table.sv": ("trackers", "trackers"),
+    "rtl/nb_trackers.sv": ("trackers", "trackers"),
+    "rtl/nb_snoop_engine.sv": ("trackers", "trackers"),
+    "rtl/nb_tag_pipe.sv": ("tag pipeline", "tag_pipe"),
+    "rtl/nb_tag_lookup.sv": ("tag pipeline", "tag_pipe"),
+    "rtl/nb_decide.sv": ("tag pipeline", "tag_pipe"),
+    "rtl/nb_srrip.sv": ("tag pipeline", "srrip"),
+    "rtl/nb_sf_victim.sv": ("tag pipeline", "srrip"),
+    "rtl/nb_learn.sv": ("learning", "learn"),
+    "rtl/nb_learn_regs.sv": ("learning", "learn_regs"),
+    "rtl/nb_part.sv": ("partitions and maintenance", "top_part_smoke 1"),
+    "rtl/nb_maint.sv": ("partitions and maintenance", "top_maint_smoke 1"),
+    "rtl/nb_scrub.sv": ("partitions and maintenance", "top_scrub_smoke 1 +no_final_flush"),
+    "rtl/nb_io_port.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_issue.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_rd.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_wr.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_slots.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_err.sv": ("io", "top_io_random 1"),
+    "rtl/nb_io_pkg.sv": ("io", "top_io_random 1"),
+    "rtl/nb_amo_alu.sv": ("atomics", "top_amo_ops 1"),
+    "rtl/nb_amo_modify.sv": ("atomics", "top_amo_ops 1"),
+    "rtl/nb_regs.sv": ("registers", "top_registers 1"),
+    "rtl/nb_ingress.sv": ("ingress and arbiter", "top_random_16core 1"),
+    "rtl/nb_issue_arb.sv": ("ingress and arbiter", "top_random_16core 1"),
 }
 SYNTHESIS_TEST = {"ram": "ram_tiles"}
 
@@ -107,9 +142,11 @@ def synthesis_lines(lines):
     return inside
 
 
-def candidates():
+def candidates(areas):
     found = []
-    for path, unit in FILES.items():
+    for path, (area, unit) in FILES.items():
+        if area not in areas:
+            continue
         with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
             lines = handle.read().splitlines()
         synthesis = synthesis_lines(lines)
@@ -121,6 +158,8 @@ def candidates():
                 continue
             kind = "control" if CONTROL.search(code) else "data"
             test = SYNTHESIS_TEST.get(unit, unit) if number in synthesis else unit
+            if not test.startswith("top_"):
+                test = f"tb_{test}"
             found.append((path, number, code, kind, test))
     return found
 
@@ -138,7 +177,8 @@ def read_table():
 
 HEADER = """\
 # Mutants: deliberate test bugs, one line each. dv/mutants/run.py applies each
-# to a copy of the tree and runs the named unit test against it; the design
+# to a copy of the tree and runs the named test against it (a unit testbench
+# tb_<unit>, or a top-level test with its seed and plusargs); the design
 # itself is never changed. Rows are drawn by dv/mutants/draw.py, which only
 # appends. A row leaves only if it does not build or its line is gone.
 id\tfile\tline\tkind\toperator\told\tnew\ttest
@@ -155,7 +195,11 @@ def main():
     taken = {(row[1], row[5].strip()) for row in rows}
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
 
-    pool = [c for c in candidates() if (c[0], c[2].strip()) not in taken]
+    # Draw from the areas that have no rows yet
+    drawn_areas = {FILES[row[1]][0] for row in rows if row[1] in FILES}
+    areas = sorted({area for area, _ in FILES.values()} - drawn_areas)
+    print("areas: " + ", ".join(areas), file=sys.stderr)
+    pool = [c for c in candidates(areas) if (c[0], c[2].strip()) not in taken]
     chooser = random.Random(args.seed)
     drawn = []
     for kind, count in (("control", args.count - args.count // 2), ("data", args.count // 2)):
@@ -174,8 +218,7 @@ def main():
             if re.search(pattern, code):
                 mutated = re.sub(pattern, replacement, code, count=1)
                 break
-        new_rows.append([f"M{next_id:02d}", path, str(number), kind, name, code.strip(), mutated.strip(),
-                         f"tb_{test}"])
+        new_rows.append([f"M{next_id:02d}", path, str(number), kind, name, code.strip(), mutated.strip(), test])
         next_id += 1
 
     write_header = not os.path.exists(TABLE)
