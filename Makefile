@@ -30,9 +30,11 @@ elab:
 	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
-# Deliberate one-line faults from dv/mutants/table.tsv, each on a copy
+# Deliberate one-line faults from dv/mutants/table.tsv, each on a copy. A
+# tb_top build takes a few GB, so at most MUTANT_TOP_JOBS of them run at once.
+MUTANT_TOP_JOBS ?= 2
 mutants:
-	python3 dv/mutants/run.py --jobs $$(( ($(JOBS) + 1) / 2 ))
+	python3 dv/mutants/run.py --jobs $$(( ($(JOBS) + 1) / 2 )) --top-jobs $(MUTANT_TOP_JOBS)
 
 model:
 	$(MAKE) -C model

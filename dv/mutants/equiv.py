@@ -4,7 +4,7 @@
     dv/mutants/equiv.py M19
 
 The module is the one the mutated file defines, read with the files of the
-row's unit test (checkers left out). The proof runs in build/mutants/eqy_<id>
+row's unit test (checkers left out) and with its submodules as black boxes. The proof runs in build/mutants/eqy_<id>
 and its verdict is eqy's exit status.
 """
 
@@ -36,9 +36,13 @@ def main():
     with open(os.path.join(run.ROOT, "dv", "unit", unit, "files.f"), encoding="utf-8") as handle:
         files = [line.strip() for line in handle if line.strip().startswith("rtl/") and "/chk/" not in line]
 
+    # The modules below the mutated one are the same on both sides, so they
+    # are kept as black boxes. Their inputs are then checked as outputs and
+    # their outputs are free, which is a stronger claim than the whole tree.
     def script(root):
         paths = " ".join(os.path.join(root, name) for name in files)
-        return f"read_slang -D SYNTHESIS --top {top} {paths}\nprep -top {top}\nmemory_map\nopt_clean\n"
+        return (f"read_slang -D SYNTHESIS --keep-hierarchy --top {top} {paths}\nblackbox {top} %n\n"
+                f"prep -top {top}\nmemory_map\nopt_clean\n")
 
     config = os.path.join(work, f"{row['id']}.eqy")
     with open(config, "w", encoding="utf-8") as handle:

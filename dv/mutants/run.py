@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
-"""Run every mutant of table.tsv against its unit test, each on a copy of
-the tree, and write build/mutants/results.tsv.
+"""Run every mutant of table.tsv against its test, each on a copy of the
+tree, and write build/mutants/results.tsv.
 
-A mutant is killed when its test prints TEST FAILED or stops on a failed
-assertion (the testbench watchdog prints TEST FAILED too). A build error, a
-wall-clock time-out (of the build or the run) or a crash without a failed
-check is no kill. Each unit
-test first runs on an unchanged copy, and its mutants are not run if that
-fails.
+A row's test is a unit testbench (tb_<unit>) or a top-level test with its
+seed and plusargs (top_flows 1 +arg). A top-level mutant gets a tb_top build
+of its own. A mutant is killed when its test prints TEST FAILED or stops on a
+failed assertion (the testbench watchdog prints TEST FAILED too). A build
+error, a wall-clock time-out (of the build or the run) or a crash without a
+failed check is no kill. Each test first runs on an unchanged copy, and its
+mutants are not run if that fails. Rows of proofs.tsv rerun their eqy proof
+instead, and rows whose test is a known issue are held out.
 
-    dv/mutants/run.py [--jobs N] [--only M01,M02] [--units data_array,ram]
+    dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top]
 """
 
 import argparse
@@ -19,19 +21,29 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "cases", "known_issues.txt")
 MAX_WAIVERS = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
 
 VFLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign", "unique",
           "--x-initial", "unique", "-j", "2", "-CFLAGS", "-O0"]
+TOP_VFLAGS = ["-GLLC_SETS=256", "--top-module", "tb_top", "-f", "dv/tb/files.f"]
 BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "900"))
+TOP_BUILD_TIMEOUT = int(os.environ.get("MUTANT_TOP_BUILD_TIMEOUT", "3600"))
 RUN_TIMEOUT = 300
+TOP_RUN_TIMEOUT = 600
+PROOF_TIMEOUT = 900
+
+# A tb_top build peaks at a few GB, so top builds wait for this much memory
+TOP_BUILD_MEMORY_GB = 5
 
 
 def read_table():
@@ -63,6 +75,45 @@ def read_waivers():
     return waivers
 
 
+def read_proofs():
+    """Rows whose survival rests on an eqy proof, which is rerun every time."""
+    proofs = {}
+    if os.path.exists(PROOFS):
+        with open(PROOFS, encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 2 or not fields[1].strip():
+                    sys.exit(f"proof row without a reason: {text.strip()}")
+                proofs[fields[0]] = fields[1]
+    return proofs
+
+
+def known_failing():
+    """Tests listed in the known-issues file; their rows are held out."""
+    names = set()
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES, encoding="utf-8") as handle:
+            names = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
+    return names
+
+
+def prove(row):
+    """Run the row's eqy proof; returns (outcome, detail, seconds)."""
+    start = time.time()
+    log = os.path.join(WORK, f"eqy_{row['id']}.log")
+    try:
+        with open(log, "w", encoding="utf-8") as handle:
+            status = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "equiv.py"), row["id"]],
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        return "proof-timeout", f"eqy undecided after {PROOF_TIMEOUT} s", time.time() - start
+    if status == 0:
+        return "equivalent", "eqy proved the mutant equivalent", time.time() - start
+    return "no-proof", f"eqy exit status {status}, see {os.path.relpath(log, ROOT)}", time.time() - start
+
+
 def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
@@ -88,105 +139,173 @@ def apply(src, row):
     return True
 
 
-def build_and_run(name, src, test, seed=1):
-    """Returns (outcome, detail, seconds)."""
-    start = time.time()
-    unit = test[len("tb_"):]
+def parse_test(test):
+    """(build name, plusargs) of a row's test."""
+    if test.startswith("tb_"):
+        return test, ["+seed=1", "+verilator+seed+1"]
+    name, seed, *extra = test.split()
+    return "tb_top", [f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}", *extra]
+
+
+def available_gb():
+    with open("/proc/meminfo", encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("MemAvailable:"):
+                return int(text.split()[1]) / (1 << 20)
+    return 0.0
+
+
+top_slots = threading.Semaphore(1)
+
+
+def build(src, top):
+    """Build one testbench in src; returns (outcome, detail) or None when built."""
     obj = os.path.join(os.path.dirname(src), "obj")
     log = os.path.join(os.path.dirname(src), "build.log")
-    command = ["verilator", *VFLAGS, "--top-module", test, "-f", f"dv/unit/{unit}/files.f", "-Mdir", obj,
-               "-o", f"V{test}"]
+    if top == "tb_top":
+        command = ["verilator", *VFLAGS, *TOP_VFLAGS, "-Mdir", obj, "-o", "Vtb_top"]
+        timeout = TOP_BUILD_TIMEOUT
+    else:
+        command = ["verilator", *VFLAGS, "--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f",
+                   "-Mdir", obj, "-o", f"V{top}"]
+        timeout = BUILD_TIMEOUT
     # The build runs in its own process group, so a time-out stops the
     # compilers that make started too.
     with open(log, "w", encoding="utf-8") as handle:
-        process = subprocess.Popen(command, cwd=src, stdout=handle, stderr=subprocess.STDOUT,
+        process = subprocess.Popen(["nice", *command], cwd=src, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            built = process.wait(timeout=BUILD_TIMEOUT) == 0
+            built = process.wait(timeout=timeout) == 0
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "build-timeout", f"no binary after {BUILD_TIMEOUT} s", time.time() - start
+            return "build-timeout", f"no binary after {timeout} s"
     if not built:
-        return "no-build", f"see {os.path.relpath(log, ROOT)}", time.time() - start
+        return "no-build", f"see {os.path.relpath(log, ROOT)}"
+    return None
 
-    run_log = os.path.join(os.path.dirname(src), "run.log")
+
+def build_top(src):
+    with top_slots:
+        while available_gb() < TOP_BUILD_MEMORY_GB:
+            time.sleep(30)
+        return build(src, "tb_top")
+
+
+def run_test(src, test, log_name="run.log"):
+    """Run a built test; returns (outcome, detail)."""
+    top, plusargs = parse_test(test)
+    binary = os.path.join(os.path.dirname(src), "obj", f"V{top}")
+    timeout = TOP_RUN_TIMEOUT if top == "tb_top" else RUN_TIMEOUT
+    run_log = os.path.join(os.path.dirname(src), log_name)
     try:
         with open(run_log, "w", encoding="utf-8") as handle:
-            status = subprocess.run([os.path.join(obj, f"V{test}"), f"+seed={seed}", f"+verilator+seed+{seed}",
-                                     "+verilator+rand+reset+2"], cwd=src, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=RUN_TIMEOUT).returncode
+            status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2"], cwd=src, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
-        return "timeout", f"no result after {RUN_TIMEOUT} s", time.time() - start
+        return "timeout", f"no result after {timeout} s"
     with open(run_log, encoding="utf-8", errors="replace") as handle:
         text = handle.read()
     failed = [line for line in text.splitlines()
               if line.startswith("TEST FAILED") or "Assertion failed" in line]
     if failed:
-        return "killed", failed[0][:160], time.time() - start
+        return "killed", failed[0][:160]
     if status == 0 and "TEST PASSED" in text.splitlines():
-        return "survived", "TEST PASSED", time.time() - start
-    return "crash", f"exit status {status} without a failed check", time.time() - start
+        return "survived", "TEST PASSED"
+    return "crash", f"exit status {status} without a failed check"
+
+
+def build_and_run(src, test):
+    """Returns (outcome, detail, seconds)."""
+    start = time.time()
+    top, _ = parse_test(test)
+    failure = build_top(src) if top == "tb_top" else build(src, top)
+    if failure:
+        return (*failure, time.time() - start)
+    return (*run_test(src, test), time.time() - start)
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", default="")
+    parser.add_argument("--top-jobs", type=int, default=1, help="tb_top builds at once")
     parser.add_argument("--units", default="")
     args = parser.parse_args()
+    global top_slots
+    top_slots = threading.Semaphore(max(1, args.top_jobs))
 
     rows = read_table()
     waivers = read_waivers()
+    proofs = read_proofs()
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     if args.units:
         wanted = {f"tb_{unit}" for unit in args.units.split(",")}
-        rows = [row for row in rows if row["test"] in wanted]
+        rows = [row for row in rows if parse_test(row["test"])[0] in wanted]
+    # A row whose test fails today joins the run when that test passes
+    known = known_failing()
+    held = [(row, ("held-out", "its test is listed as a known issue", 0.0)) for row in rows
+            if row["test"].split()[0] in known and row["id"] not in proofs]
+    rows = [row for row in rows if row not in [item[0] for item in held]]
     os.makedirs(WORK, exist_ok=True)
     started = time.time()
 
-    def baseline(test):
-        src = os.path.join(WORK, f"base_{test}", "src")
+    # Baseline: one unchanged build per testbench, then every test on it
+    def baseline(top):
+        src = os.path.join(WORK, f"base_{top}", "src")
         copy_tree(src)
-        return test, build_and_run(f"base_{test}", src, test)
+        failure = build_top(src) if top == "tb_top" else build(src, top)
+        results = {}
+        for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
+            results[test] = failure or run_test(src, test, f"run_{index}.log")
+            outcome, detail = results[test]
+            print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome + ', ' + detail}", flush=True)
+        return results
 
-    def mutant(row):
+    # A mutant waits for its test's baseline and is not run if that fails
+    def mutant(row, base):
+        if row["id"] in proofs:
+            return row, prove(row)
+        outcome, _ = base.result()[row["test"]]
+        if outcome != "survived":
+            return row, ("not-run", "test fails unchanged", 0.0)
         src = os.path.join(WORK, row["id"], "src")
         copy_tree(src)
         if not apply(src, row):
             return row, ("line-gone", "old text not found", 0.0)
-        return row, build_and_run(row["id"], src, row["test"])
+        return row, build_and_run(src, row["test"])
 
-    tests = sorted({row["test"] for row in rows})
+    # Top-level builds first, because they take longest. Every baseline is
+    # queued ahead of the mutants that wait for it.
+    simulated = [row for row in rows if row["id"] not in proofs]
+    builds = sorted({parse_test(row["test"])[0] for row in simulated}, key=lambda top: (top != "tb_top", top))
+    todo = sorted(rows, key=lambda row: (parse_test(row["test"])[0] != "tb_top", row["id"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = dict(pool.map(baseline, tests))
-        good = {test for test, result in base.items() if result[0] == "survived"}
-        for test in tests:
-            print(f"baseline {test}: {'passes' if test in good else base[test][0] + ', ' + base[test][1]}")
-        results = list(pool.map(mutant, [row for row in rows if row["test"] in good]))
-    skipped = [(row, ("not-run", "unit test fails unchanged", 0.0)) for row in rows if row["test"] not in good]
+        bases = {top: pool.submit(baseline, top) for top in builds}
+        futures = [pool.submit(mutant, row, bases.get(parse_test(row["test"])[0])) for row in todo]
+        results = [future.result() for future in futures] + held
 
     counts = {}
     with open(RESULTS, "w", encoding="utf-8") as handle:
         handle.write("# Written by dv/mutants/run.py\n")
         handle.write("id\tfile\tline\ttest\toutcome\tseconds\tdetail\n")
-        for row, (outcome, detail, seconds) in sorted(results + skipped, key=lambda item: item[0]["id"]):
+        for row, (outcome, detail, seconds) in sorted(results, key=lambda item: item[0]["id"]):
             if outcome == "survived" and row["id"] in waivers:
                 outcome, detail = "waived", waivers[row["id"]]
             counts[outcome] = counts.get(outcome, 0) + 1
             line = f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}"
             handle.write(line + "\n")
-            print(line)
+            print(line, flush=True)
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
-    print(f"{len(rows)} mutants: {summary}; {time.time() - started:.0f} s")
+    print(f"{len(results)} mutants: {summary}; {time.time() - started:.0f} s")
     if counts.get("no-build") or counts.get("line-gone"):
         print("rows that do not build or whose line is gone leave the table")
-    # Survivors need a new test or a waiver; anything not decided fails the
-    # run.
-    undecided = sum(counts.get(outcome, 0)
-                    for outcome in ("survived", "timeout", "build-timeout", "crash", "not-run"))
+    # Only killed, proved and waived rows pass. A row that does not build or
+    # whose line is gone must leave the table, so it fails the run as well.
+    undecided = sum(count for outcome, count in counts.items()
+                    if outcome not in ("killed", "equivalent", "waived", "held-out"))
     sys.exit(1 if undecided else 0)
 
 
