@@ -181,7 +181,7 @@ HEADER = """\
 # tb_<unit>, or a top-level test with its seed and plusargs); the design
 # itself is never changed. Rows are drawn by dv/mutants/draw.py, which only
 # appends. A row leaves only if it does not build or its line is gone.
-id\tfile\tline\tkind\toperator\told\tnew\ttest
+id\tfile\tline\tkind\toperator\told\tnew\ttest\tresult
 """
 
 
@@ -218,7 +218,8 @@ def main():
             if re.search(pattern, code):
                 mutated = re.sub(pattern, replacement, code, count=1)
                 break
-        new_rows.append([f"M{next_id:02d}", path, str(number), kind, name, code.strip(), mutated.strip(), test])
+        new_rows.append([f"M{next_id:02d}", path, str(number), kind, name, code.strip(), mutated.strip(), test,
+                         "not run"])
         next_id += 1
 
     write_header = not os.path.exists(TABLE)

@@ -11,7 +11,7 @@ failed check is no kill. Each test first runs on an unchanged copy, and its
 mutants are not run if that fails. Rows of proofs.tsv rerun their eqy proof
 instead, and rows whose test is a known issue are held out.
 
-    dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top]
+    dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top] [--record]
 """
 
 import argparse
@@ -32,6 +32,7 @@ KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "cases", "known_issues.txt")
 MAX_WAIVERS = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
+COLUMNS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "result")
 
 VFLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign", "unique",
           "--x-initial", "unique", "-j", "2", "-CFLAGS", "-O0"]
@@ -53,10 +54,27 @@ def read_table():
             if text.startswith("#") or text.startswith("id\t") or not text.strip():
                 continue
             fields = text.rstrip("\n").split("\t")
-            if len(fields) != 8:
+            if len(fields) not in (8, 9):
                 sys.exit(f"table row with {len(fields)} fields: {text.strip()}")
-            rows.append(dict(zip(("id", "file", "line", "kind", "operator", "old", "new", "test"), fields)))
+            rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+def record(results):
+    """Write each outcome into the result column of its table row."""
+    outcome = {row["id"]: result[0] for row, result in results}
+    with open(TABLE, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    for index, text in enumerate(lines):
+        if text.startswith("id\t"):
+            lines[index] = "\t".join(COLUMNS)
+        elif text and not text.startswith("#"):
+            fields = (text.split("\t") + ["not run"])[:9]
+            if fields[0] in outcome:
+                fields[8] = outcome[fields[0]]
+            lines[index] = "\t".join(fields)
+    with open(TABLE, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
 
 
 def read_waivers():
@@ -162,6 +180,9 @@ def build(src, top):
     """Build one testbench in src; returns (outcome, detail) or None when built."""
     obj = os.path.join(os.path.dirname(src), "obj")
     log = os.path.join(os.path.dirname(src), "build.log")
+    # A build cut off earlier leaves broken precompiled headers behind
+    if os.path.exists(obj):
+        shutil.rmtree(obj)
     if top == "tb_top":
         command = ["verilator", *VFLAGS, *TOP_VFLAGS, "-Mdir", obj, "-o", "Vtb_top"]
         timeout = TOP_BUILD_TIMEOUT
@@ -231,7 +252,22 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--top-jobs", type=int, default=1, help="tb_top builds at once")
     parser.add_argument("--units", default="")
+    parser.add_argument("--record", action="store_true", help="write the outcomes into table.tsv")
+    parser.add_argument("--record-from", nargs="+", metavar="LOG",
+                        help="write the outcomes of earlier runs (results.tsv or saved output) into table.tsv")
     args = parser.parse_args()
+    if args.record_from:
+        by_id = {row["id"]: row for row in read_table()}
+        results = []
+        for name in args.record_from:
+            with open(name, encoding="utf-8") as handle:
+                for text in handle:
+                    fields = text.rstrip("\n").split("\t")
+                    if len(fields) == 7 and fields[0] in by_id:
+                        results.append((by_id[fields[0]], (fields[4], fields[6], float(fields[5]))))
+        record(results)
+        print(f"recorded {len(results)} outcomes")
+        return
     global top_slots
     top_slots = threading.Semaphore(max(1, args.top_jobs))
 
@@ -298,6 +334,8 @@ def main():
             line = f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}"
             handle.write(line + "\n")
             print(line, flush=True)
+    if args.record:
+        record(results)
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"{len(results)} mutants: {summary}; {time.time() - started:.0f} s")
     if counts.get("no-build") or counts.get("line-gone"):
