@@ -16,6 +16,8 @@ instead, and rows whose test is a known issue are held out.
 
 import argparse
 import concurrent.futures
+import filecmp
+import hashlib
 import os
 import shutil
 import signal
@@ -132,6 +134,20 @@ def prove(row):
     return "no-proof", f"eqy exit status {status}, see {os.path.relpath(log, ROOT)}", time.time() - start
 
 
+def tree_digest(root):
+    """Digest of the rtl and dv files that copy_tree takes from root."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv"):
+        for path, dirs, files in sorted(os.walk(os.path.join(root, folder))):
+            dirs[:] = sorted(name for name in dirs if name != "mutants")
+            for name in sorted(files):
+                full = os.path.join(path, name)
+                digest.update(os.path.relpath(full, root).encode())
+                with open(full, "rb") as handle:
+                    digest.update(handle.read())
+    return digest.hexdigest()
+
+
 def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
@@ -176,41 +192,87 @@ def available_gb():
 top_slots = threading.Semaphore(1)
 
 
-def build(src, top):
-    """Build one testbench in src; returns (outcome, detail) or None when built."""
+def call(command, cwd, log, deadline):
+    """Run one build command in its own process group; returns True, False or None on time-out."""
+    # The process group lets a time-out stop the compilers that make started
+    with open(log, "a", encoding="utf-8") as handle:
+        process = subprocess.Popen(["nice", *command], cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=max(1, deadline - time.time())) == 0
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def reuse_objects(obj, base_obj):
+    """Take the baseline's objects for every generated file that came out the same.
+
+    Identical sources are dated before the copied objects, so make rebuilds
+    exactly the objects whose source or headers differ, as a clean build would.
+    """
+    now = time.time()
+    for name in os.listdir(obj):
+        mine = os.path.join(obj, name)
+        theirs = os.path.join(base_obj, name)
+        if os.path.isfile(theirs) and filecmp.cmp(mine, theirs, shallow=False):
+            os.utime(mine, (now - 7200, now - 7200))
+    for name in os.listdir(base_obj):
+        stem, suffix = os.path.splitext(name)
+        if suffix not in (".o", ".d", ".gch"):
+            continue
+        # Vtb_top__pch.h.fast.gch is made from Vtb_top__pch.h
+        source = os.path.splitext(stem)[0] if suffix == ".gch" else stem + ".cpp"
+        mine = os.path.join(obj, source)
+        if os.path.exists(mine) and not filecmp.cmp(mine, os.path.join(base_obj, source), shallow=False):
+            continue
+        shutil.copy2(os.path.join(base_obj, name), os.path.join(obj, name))
+        os.utime(os.path.join(obj, name), (now - 3600, now - 3600))
+
+
+def build(src, top, base_obj=None):
+    """Build one testbench in src; returns (outcome, detail) or None when built.
+
+    With base_obj, the C++ of files that Verilator writes unchanged is not
+    compiled again. If that incremental build fails, a clean one follows.
+    """
     obj = os.path.join(os.path.dirname(src), "obj")
     log = os.path.join(os.path.dirname(src), "build.log")
     # A build cut off earlier leaves broken precompiled headers behind
     if os.path.exists(obj):
         shutil.rmtree(obj)
+    open(log, "w", encoding="utf-8").close()
     if top == "tb_top":
-        command = ["verilator", *VFLAGS, *TOP_VFLAGS, "-Mdir", obj, "-o", "Vtb_top"]
+        sources = TOP_VFLAGS
         timeout = TOP_BUILD_TIMEOUT
     else:
-        command = ["verilator", *VFLAGS, "--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f",
-                   "-Mdir", obj, "-o", f"V{top}"]
+        sources = ["--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f"]
         timeout = BUILD_TIMEOUT
-    # The build runs in its own process group, so a time-out stops the
-    # compilers that make started too.
-    with open(log, "w", encoding="utf-8") as handle:
-        process = subprocess.Popen(["nice", *command], cwd=src, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            built = process.wait(timeout=timeout) == 0
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "build-timeout", f"no binary after {timeout} s"
+    deadline = time.time() + timeout
+    built = False
+    if base_obj and os.path.exists(os.path.join(base_obj, f"V{top}")):
+        flags = ["--main", "--exe", *(flag for flag in VFLAGS if flag != "--binary")]
+        built = call(["verilator", *flags, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+        if built:
+            reuse_objects(obj, base_obj)
+            built = call(["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"], src, log, deadline)
+        if built is False:
+            shutil.rmtree(obj)
+    if built is False:
+        built = call(["verilator", *VFLAGS, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+    if built is None:
+        return "build-timeout", f"no binary after {timeout} s"
     if not built:
         return "no-build", f"see {os.path.relpath(log, ROOT)}"
     return None
 
 
-def build_top(src):
+def build_top(src, base_obj=None):
     with top_slots:
         while available_gb() < TOP_BUILD_MEMORY_GB:
             time.sleep(30)
-        return build(src, "tb_top")
+        return build(src, "tb_top", base_obj)
 
 
 def run_test(src, test, log_name="run.log"):
@@ -240,7 +302,8 @@ def build_and_run(src, test):
     """Returns (outcome, detail, seconds)."""
     start = time.time()
     top, _ = parse_test(test)
-    failure = build_top(src) if top == "tb_top" else build(src, top)
+    base_obj = os.path.join(WORK, f"base_{top}", "obj")
+    failure = build_top(src, base_obj) if top == "tb_top" else build(src, top, base_obj)
     if failure:
         return (*failure, time.time() - start)
     return (*run_test(src, test), time.time() - start)
@@ -289,10 +352,16 @@ def main():
     started = time.time()
 
     # Baseline: one unchanged build per testbench, then every test on it
+    # A baseline built from the same tree is used again
     def baseline(top):
         src = os.path.join(WORK, f"base_{top}", "src")
-        copy_tree(src)
-        failure = build_top(src) if top == "tb_top" else build(src, top)
+        binary = os.path.join(WORK, f"base_{top}", "obj", f"V{top}")
+        if os.path.exists(binary) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
+            failure = None
+            print(f"baseline {top}: the build of the same tree is used again", flush=True)
+        else:
+            copy_tree(src)
+            failure = build_top(src) if top == "tb_top" else build(src, top)
         results = {}
         for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
             results[test] = failure or run_test(src, test, f"run_{index}.log")
