@@ -180,7 +180,9 @@ HEADER = """\
 # to a copy of the tree and runs the named test against it (a unit testbench
 # tb_<unit>, or a top-level test with its seed and plusargs); the design
 # itself is never changed. Rows are drawn by dv/mutants/draw.py, which only
-# appends. A row leaves only if it does not build or its line is gone.
+# appends. A row leaves only if it does not build or its line is gone. The
+# test named by the draw may be replaced by hand with one that checks what
+# the line drives, and the result column is written by run.py --record.
 id\tfile\tline\tkind\toperator\told\tnew\ttest\tresult
 """
 

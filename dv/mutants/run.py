@@ -360,8 +360,15 @@ def main():
             failure = None
             print(f"baseline {top}: the build of the same tree is used again", flush=True)
         else:
+            # The objects of an older baseline still serve its unchanged files
+            obj = os.path.join(WORK, f"base_{top}", "obj")
+            previous = os.path.join(WORK, f"base_{top}", "previous")
+            if os.path.exists(previous):
+                shutil.rmtree(previous)
+            if os.path.exists(os.path.join(obj, f"V{top}")):
+                os.rename(obj, previous)
             copy_tree(src)
-            failure = build_top(src) if top == "tb_top" else build(src, top)
+            failure = build_top(src, previous) if top == "tb_top" else build(src, top, previous)
         results = {}
         for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
             results[test] = failure or run_test(src, test, f"run_{index}.log")
