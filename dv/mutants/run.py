@@ -298,17 +298,6 @@ def run_test(src, test, log_name="run.log"):
     return "crash", f"exit status {status} without a failed check"
 
 
-def build_and_run(src, test):
-    """Returns (outcome, detail, seconds)."""
-    start = time.time()
-    top, _ = parse_test(test)
-    base_obj = os.path.join(WORK, f"base_{top}", "obj")
-    failure = build_top(src, base_obj) if top == "tb_top" else build(src, top, base_obj)
-    if failure:
-        return (*failure, time.time() - start)
-    return (*run_test(src, test), time.time() - start)
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
@@ -354,6 +343,12 @@ def main():
     # Baseline: one unchanged build per testbench, then every test on it
     # A baseline built from the same tree is used again
     def baseline(top):
+        try:
+            return baseline_runs(top)
+        finally:
+            built[top].set()
+
+    def baseline_runs(top):
         src = os.path.join(WORK, f"base_{top}", "src")
         binary = os.path.join(WORK, f"base_{top}", "obj", f"V{top}")
         if os.path.exists(binary) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
@@ -369,6 +364,7 @@ def main():
                 os.rename(obj, previous)
             copy_tree(src)
             failure = build_top(src, previous) if top == "tb_top" else build(src, top, previous)
+        built[top].set()
         results = {}
         for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
             results[test] = failure or run_test(src, test, f"run_{index}.log")
@@ -376,24 +372,34 @@ def main():
             print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome + ', ' + detail}", flush=True)
         return results
 
-    # A mutant waits for its test's baseline and is not run if that fails
+    # A mutant is built once its baseline is, and its test runs only if the
+    # test passes on the baseline
     def mutant(row, base):
         if row["id"] in proofs:
             return row, prove(row)
-        outcome, _ = base.result()[row["test"]]
-        if outcome != "survived":
-            return row, ("not-run", "test fails unchanged", 0.0)
+        start = time.time()
+        top, _ = parse_test(row["test"])
+        built[top].wait()
+        if not os.path.exists(os.path.join(WORK, f"base_{top}", "obj", f"V{top}")):
+            return row, ("not-run", "the baseline does not build", 0.0)
         src = os.path.join(WORK, row["id"], "src")
         copy_tree(src)
         if not apply(src, row):
             return row, ("line-gone", "old text not found", 0.0)
-        return row, build_and_run(src, row["test"])
+        base_obj = os.path.join(WORK, f"base_{top}", "obj")
+        failure = build_top(src, base_obj) if top == "tb_top" else build(src, top, base_obj)
+        if failure:
+            return row, (*failure, time.time() - start)
+        if base.result()[row["test"]][0] != "survived":
+            return row, ("not-run", "test fails unchanged", time.time() - start)
+        return row, (*run_test(src, row["test"]), time.time() - start)
 
     # Top-level builds first, because they take longest. Every baseline is
     # queued ahead of the mutants that wait for it.
     simulated = [row for row in rows if row["id"] not in proofs]
     builds = sorted({parse_test(row["test"])[0] for row in simulated}, key=lambda top: (top != "tb_top", top))
     todo = sorted(rows, key=lambda row: (parse_test(row["test"])[0] != "tb_top", row["id"]))
+    built = {top: threading.Event() for top in builds}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         bases = {top: pool.submit(baseline, top) for top in builds}
         futures = [pool.submit(mutant, row, bases.get(parse_test(row["test"])[0])) for row in todo]
