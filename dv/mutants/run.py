@@ -136,15 +136,16 @@ def prove(row):
 
 def tree_digest(root):
     """Digest of the rtl and dv files that copy_tree takes from root."""
-    digest = hashlib.sha256()
+    names = []
     for folder in ("rtl", "dv"):
-        for path, dirs, files in sorted(os.walk(os.path.join(root, folder))):
-            dirs[:] = sorted(name for name in dirs if name != "mutants")
-            for name in sorted(files):
-                full = os.path.join(path, name)
-                digest.update(os.path.relpath(full, root).encode())
-                with open(full, "rb") as handle:
-                    digest.update(handle.read())
+        for path, dirs, files in os.walk(os.path.join(root, folder)):
+            dirs[:] = [name for name in dirs if name != "mutants"]
+            names += [os.path.relpath(os.path.join(path, name), root) for name in files if name != "mutants"]
+    digest = hashlib.sha256()
+    for name in sorted(names):
+        digest.update(name.encode())
+        with open(os.path.join(root, name), "rb") as handle:
+            digest.update(handle.read())
     return digest.hexdigest()
 
 
