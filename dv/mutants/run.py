@@ -271,7 +271,10 @@ def build(src, top, base_obj=None):
 
 def build_top(src, base_obj=None):
     with top_slots:
+        deadline = time.time() + TOP_BUILD_TIMEOUT
         while available_gb() < TOP_BUILD_MEMORY_GB:
+            if time.time() > deadline:
+                return "build-timeout", f"less than {TOP_BUILD_MEMORY_GB} GB free for {TOP_BUILD_TIMEOUT} s"
             time.sleep(30)
         return build(src, "tb_top", base_obj)
 

@@ -50,7 +50,7 @@ make lint test elab
 | `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
-| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit test, outside CI for now |
+| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit or top-level test, with the eqy proof of each row in `dv/mutants/proofs.tsv`; in CI after `make elab` |
 | `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
 
 The slice takes one parameter, `LLC_SETS`: 2048 for the full 2 MiB slice,
@@ -123,13 +123,39 @@ slice did not finish within the time it was given (it was still in
 technology mapping), and `make pnr` was not run. doc/physical.rst gives the
 state of both and the figures of older diagnostic runs.
 
-The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py`. Sixteen
-were killed by their unit tests (M16 to M18 by hand on binaries built after
-the runner's time-out, which is fixed since), two are waived in
-`dv/mutants/waivers.tsv` because no legal stimulus can tell them from the
-design (M10 and M15), M19 (`>` to `>=` in a cap clamp of nb_mem_port) gives
-the same value for every input but its eqy proof (`dv/mutants/equiv.py`) was
-not run, and M20 has not been run.
+The mutant table `dv/mutants/table.tsv` holds 30 deliberate one-line faults,
+drawn with shuf by `dv/mutants/draw.py`, half of them in control lines. M01 to
+M20 come from the data array, RAM wrappers, ECC, line buffer, memory port and
+egress, and M21 to M30 from the trackers, tag pipeline, maintenance, ingress
+and I/O port. Each row names its test, a unit testbench where the unit has
+one and otherwise one top-level test with its seed. `make mutants` runs every
+row on a copy of the tree and fails unless each one is killed, proved
+equivalent by eqy or waived. The outcomes below come from `dv/mutants/run.py`,
+which `make mutants` calls, run on subsets of the rows (`--only`). The result
+column of the table was written from the same runs with `run.py
+--record-from`.
+
+| Rows | Test | Outcome |
+|---|---|---|
+| M01, M02, M03, M09, M13, M14 | tb_data_array | killed |
+| M04, M07, M12, M16, M18 | tb_mem_port | killed |
+| M05, M08 | tb_egress | killed |
+| M06 | tb_ram | killed |
+| M11, M17, M20 | tb_line_buf | killed |
+| M23, M26, M27 | tb_tag_pipe | killed |
+| M29 | tb_trackers | killed |
+| M10, M15 | tb_mem_port | survived, waived |
+| M19 | eqy | proved by `dv/mutants/equiv.py M19` alone, but the proof inside `run.py` hit its 900 s limit on the loaded machine and counts as a failure |
+| M21, M22, M24, M25, M28, M30 | top_maint_smoke, top_random_16core, top_io_smoke, top_io_random | not run: the baseline tb_top built and passed top_io_smoke and top_io_random, but no mutant build started, because the runner waits for 5 GB of free memory and the machine never had it in the time given |
+
+M10 and M15 are waived in `dv/mutants/waivers.tsv` because no legal stimulus
+can tell them from the design. M19 turns `>` into `>=` in the write cap clamp
+of nb_mem_port, which gives CapLimit either way when the register equals
+CapLimit, and eqy proves it equivalent with the submodules of nb_mem_port
+kept as black boxes (`dv/mutants/equiv.py M19`, 142 partitions, each proved
+by the SAT strategy, 25 s of CPU time). `make mutants` reruns that proof every
+time. M25 names top_io_smoke rather than the draw's top_io_random, because
+top_io_smoke is the I/O test that reads `NB_ERR_IO`.
 
 ### Known issues
 
@@ -145,7 +171,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not measured |
 | Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
-| Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
+| Mutants | the six top-level rows (M21, M22, M24, M25, M28, M30) have not run, because no tb_top mutant build could start on the loaded machine in the time given, so `make mutants` fails today and the wall time of its CI step is not measured. A top-level mutant recompiles about half of tb_top, because Verilator groups the generated C++ into as many files as there are build jobs. No row was drawn from the learning, partition, register or atomics files |
 | Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
 | Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
 | Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
