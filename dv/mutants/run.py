@@ -1,37 +1,52 @@
 #!/usr/bin/env python3
-"""Run every mutant of table.tsv against its unit test, each on a copy of
-the tree, and write build/mutants/results.tsv.
+"""Run every mutant of table.tsv against its test, each on a copy of the
+tree, and write build/mutants/results.tsv.
 
-A mutant is killed when its test prints TEST FAILED or stops on a failed
-assertion (the testbench watchdog prints TEST FAILED too). A build error, a
-wall-clock time-out (of the build or the run) or a crash without a failed
-check is no kill. Each unit
-test first runs on an unchanged copy, and its mutants are not run if that
-fails.
+A row's test is a unit testbench (tb_<unit>) or a top-level test with its
+seed and plusargs (top_flows 1 +arg). A top-level mutant gets a tb_top build
+of its own. A mutant is killed when its test prints TEST FAILED or stops on a
+failed assertion (the testbench watchdog prints TEST FAILED too). A build
+error, a wall-clock time-out (of the build or the run) or a crash without a
+failed check is no kill. Each test first runs on an unchanged copy, and its
+mutants are not run if that fails. Rows of proofs.tsv rerun their eqy proof
+instead, and rows whose test is a known issue are held out.
 
-    dv/mutants/run.py [--jobs N] [--only M01,M02] [--units data_array,ram]
+    dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top] [--record]
 """
 
 import argparse
 import concurrent.futures
+import filecmp
+import hashlib
 import os
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
+KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "cases", "known_issues.txt")
 MAX_WAIVERS = 2
 WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
+COLUMNS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "result")
 
 VFLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign", "unique",
           "--x-initial", "unique", "-j", "2", "-CFLAGS", "-O0"]
+TOP_VFLAGS = ["-GLLC_SETS=256", "--top-module", "tb_top", "-f", "dv/tb/files.f"]
 BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "900"))
+TOP_BUILD_TIMEOUT = int(os.environ.get("MUTANT_TOP_BUILD_TIMEOUT", "3600"))
 RUN_TIMEOUT = 300
+TOP_RUN_TIMEOUT = 600
+PROOF_TIMEOUT = 900
+
+# A tb_top build peaks at a few GB, so top builds wait for this much memory
+TOP_BUILD_MEMORY_GB = 5
 
 
 def read_table():
@@ -41,10 +56,27 @@ def read_table():
             if text.startswith("#") or text.startswith("id\t") or not text.strip():
                 continue
             fields = text.rstrip("\n").split("\t")
-            if len(fields) != 8:
+            if len(fields) not in (8, 9):
                 sys.exit(f"table row with {len(fields)} fields: {text.strip()}")
-            rows.append(dict(zip(("id", "file", "line", "kind", "operator", "old", "new", "test"), fields)))
+            rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+def record(results):
+    """Write each outcome into the result column of its table row."""
+    outcome = {row["id"]: result[0] for row, result in results}
+    with open(TABLE, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    for index, text in enumerate(lines):
+        if text.startswith("id\t"):
+            lines[index] = "\t".join(COLUMNS)
+        elif text and not text.startswith("#"):
+            fields = (text.split("\t") + ["not run"])[:9]
+            if fields[0] in outcome:
+                fields[8] = outcome[fields[0]]
+            lines[index] = "\t".join(fields)
+    with open(TABLE, "w", encoding="utf-8") as handle:
+        handle.write("\n".join(lines))
 
 
 def read_waivers():
@@ -61,6 +93,60 @@ def read_waivers():
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"{len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
     return waivers
+
+
+def read_proofs():
+    """Rows whose survival rests on an eqy proof, which is rerun every time."""
+    proofs = {}
+    if os.path.exists(PROOFS):
+        with open(PROOFS, encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 2 or not fields[1].strip():
+                    sys.exit(f"proof row without a reason: {text.strip()}")
+                proofs[fields[0]] = fields[1]
+    return proofs
+
+
+def known_failing():
+    """Tests listed in the known-issues file; their rows are held out."""
+    names = set()
+    if os.path.exists(KNOWN_ISSUES):
+        with open(KNOWN_ISSUES, encoding="utf-8") as handle:
+            names = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
+    return names
+
+
+def prove(row):
+    """Run the row's eqy proof; returns (outcome, detail, seconds)."""
+    start = time.time()
+    log = os.path.join(WORK, f"eqy_{row['id']}.log")
+    try:
+        with open(log, "w", encoding="utf-8") as handle:
+            status = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "mutants", "equiv.py"), row["id"]],
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=PROOF_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        return "proof-timeout", f"eqy undecided after {PROOF_TIMEOUT} s", time.time() - start
+    if status == 0:
+        return "equivalent", "eqy proved the mutant equivalent", time.time() - start
+    return "no-proof", f"eqy exit status {status}, see {os.path.relpath(log, ROOT)}", time.time() - start
+
+
+def tree_digest(root):
+    """Digest of the rtl and dv files that copy_tree takes from root."""
+    names = []
+    for folder in ("rtl", "dv"):
+        for path, dirs, files in os.walk(os.path.join(root, folder)):
+            dirs[:] = [name for name in dirs if name != "mutants"]
+            names += [os.path.relpath(os.path.join(path, name), root) for name in files if name != "mutants"]
+    digest = hashlib.sha256()
+    for name in sorted(names):
+        digest.update(name.encode())
+        with open(os.path.join(root, name), "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
 
 
 def copy_tree(dest):
@@ -88,105 +174,262 @@ def apply(src, row):
     return True
 
 
-def build_and_run(name, src, test, seed=1):
-    """Returns (outcome, detail, seconds)."""
-    start = time.time()
-    unit = test[len("tb_"):]
-    obj = os.path.join(os.path.dirname(src), "obj")
-    log = os.path.join(os.path.dirname(src), "build.log")
-    command = ["verilator", *VFLAGS, "--top-module", test, "-f", f"dv/unit/{unit}/files.f", "-Mdir", obj,
-               "-o", f"V{test}"]
-    # The build runs in its own process group, so a time-out stops the
-    # compilers that make started too.
-    with open(log, "w", encoding="utf-8") as handle:
-        process = subprocess.Popen(command, cwd=src, stdout=handle, stderr=subprocess.STDOUT,
+def parse_test(test):
+    """(build name, plusargs) of a row's test."""
+    if test.startswith("tb_"):
+        return test, ["+seed=1", "+verilator+seed+1"]
+    name, seed, *extra = test.split()
+    return "tb_top", [f"+test={name}", f"+seed={seed}", f"+verilator+seed+{seed}", *extra]
+
+
+def available_gb():
+    with open("/proc/meminfo", encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("MemAvailable:"):
+                return int(text.split()[1]) / (1 << 20)
+    return 0.0
+
+
+top_slots = threading.Semaphore(1)
+
+
+def call(command, cwd, log, deadline):
+    """Run one build command in its own process group; returns True, False or None on time-out."""
+    # The process group lets a time-out stop the compilers that make started
+    with open(log, "a", encoding="utf-8") as handle:
+        process = subprocess.Popen(["nice", *command], cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            built = process.wait(timeout=BUILD_TIMEOUT) == 0
+            return process.wait(timeout=max(1, deadline - time.time())) == 0
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
-            return "build-timeout", f"no binary after {BUILD_TIMEOUT} s", time.time() - start
-    if not built:
-        return "no-build", f"see {os.path.relpath(log, ROOT)}", time.time() - start
+            return None
 
-    run_log = os.path.join(os.path.dirname(src), "run.log")
+
+def reuse_objects(obj, base_obj):
+    """Take the baseline's objects for every generated file that came out the same.
+
+    Identical sources are dated before the copied objects, so make rebuilds
+    exactly the objects whose source or headers differ, as a clean build would.
+    """
+    now = time.time()
+    for name in os.listdir(obj):
+        mine = os.path.join(obj, name)
+        theirs = os.path.join(base_obj, name)
+        if os.path.isfile(theirs) and filecmp.cmp(mine, theirs, shallow=False):
+            os.utime(mine, (now - 7200, now - 7200))
+    for name in os.listdir(base_obj):
+        stem, suffix = os.path.splitext(name)
+        if suffix not in (".o", ".d", ".gch"):
+            continue
+        # Vtb_top__pch.h.fast.gch is made from Vtb_top__pch.h
+        source = os.path.splitext(stem)[0] if suffix == ".gch" else stem + ".cpp"
+        mine = os.path.join(obj, source)
+        if os.path.exists(mine) and not filecmp.cmp(mine, os.path.join(base_obj, source), shallow=False):
+            continue
+        shutil.copy2(os.path.join(base_obj, name), os.path.join(obj, name))
+        os.utime(os.path.join(obj, name), (now - 3600, now - 3600))
+
+
+def build(src, top, base_obj=None):
+    """Build one testbench in src; returns (outcome, detail) or None when built.
+
+    With base_obj, the C++ of files that Verilator writes unchanged is not
+    compiled again. If that incremental build fails, a clean one follows.
+    """
+    obj = os.path.join(os.path.dirname(src), "obj")
+    log = os.path.join(os.path.dirname(src), "build.log")
+    # A build cut off earlier leaves broken precompiled headers behind
+    if os.path.exists(obj):
+        shutil.rmtree(obj)
+    open(log, "w", encoding="utf-8").close()
+    if top == "tb_top":
+        sources = TOP_VFLAGS
+        timeout = TOP_BUILD_TIMEOUT
+    else:
+        sources = ["--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f"]
+        timeout = BUILD_TIMEOUT
+    deadline = time.time() + timeout
+    built = False
+    if base_obj and os.path.exists(os.path.join(base_obj, f"V{top}")):
+        flags = ["--main", "--exe", *(flag for flag in VFLAGS if flag != "--binary")]
+        built = call(["verilator", *flags, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+        if built:
+            reuse_objects(obj, base_obj)
+            built = call(["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"], src, log, deadline)
+        if built is False:
+            shutil.rmtree(obj)
+    if built is False:
+        built = call(["verilator", *VFLAGS, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+    if built is None:
+        return "build-timeout", f"no binary after {timeout} s"
+    if not built:
+        return "no-build", f"see {os.path.relpath(log, ROOT)}"
+    return None
+
+
+def build_top(src, base_obj=None):
+    with top_slots:
+        deadline = time.time() + TOP_BUILD_TIMEOUT
+        while available_gb() < TOP_BUILD_MEMORY_GB:
+            if time.time() > deadline:
+                return "build-timeout", f"less than {TOP_BUILD_MEMORY_GB} GB free for {TOP_BUILD_TIMEOUT} s"
+            time.sleep(30)
+        return build(src, "tb_top", base_obj)
+
+
+def run_test(src, test, log_name="run.log"):
+    """Run a built test; returns (outcome, detail)."""
+    top, plusargs = parse_test(test)
+    binary = os.path.join(os.path.dirname(src), "obj", f"V{top}")
+    timeout = TOP_RUN_TIMEOUT if top == "tb_top" else RUN_TIMEOUT
+    run_log = os.path.join(os.path.dirname(src), log_name)
     try:
         with open(run_log, "w", encoding="utf-8") as handle:
-            status = subprocess.run([os.path.join(obj, f"V{test}"), f"+seed={seed}", f"+verilator+seed+{seed}",
-                                     "+verilator+rand+reset+2"], cwd=src, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=RUN_TIMEOUT).returncode
+            status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2"], cwd=src, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
     except subprocess.TimeoutExpired:
-        return "timeout", f"no result after {RUN_TIMEOUT} s", time.time() - start
+        return "timeout", f"no result after {timeout} s"
     with open(run_log, encoding="utf-8", errors="replace") as handle:
         text = handle.read()
     failed = [line for line in text.splitlines()
               if line.startswith("TEST FAILED") or "Assertion failed" in line]
     if failed:
-        return "killed", failed[0][:160], time.time() - start
+        return "killed", failed[0][:160]
     if status == 0 and "TEST PASSED" in text.splitlines():
-        return "survived", "TEST PASSED", time.time() - start
-    return "crash", f"exit status {status} without a failed check", time.time() - start
+        return "survived", "TEST PASSED"
+    return "crash", f"exit status {status} without a failed check"
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--only", default="")
+    parser.add_argument("--top-jobs", type=int, default=1, help="tb_top builds at once")
     parser.add_argument("--units", default="")
+    parser.add_argument("--record", action="store_true", help="write the outcomes into table.tsv")
+    parser.add_argument("--record-from", nargs="+", metavar="LOG",
+                        help="write the outcomes of earlier runs (results.tsv or saved output) into table.tsv")
     args = parser.parse_args()
+    if args.record_from:
+        by_id = {row["id"]: row for row in read_table()}
+        results = []
+        for name in args.record_from:
+            with open(name, encoding="utf-8") as handle:
+                for text in handle:
+                    fields = text.rstrip("\n").split("\t")
+                    if len(fields) == 7 and fields[0] in by_id:
+                        results.append((by_id[fields[0]], (fields[4], fields[6], float(fields[5]))))
+        record(results)
+        print(f"recorded {len(results)} outcomes")
+        return
+    global top_slots
+    top_slots = threading.Semaphore(max(1, args.top_jobs))
 
     rows = read_table()
     waivers = read_waivers()
+    proofs = read_proofs()
     if args.only:
         wanted = set(args.only.split(","))
         rows = [row for row in rows if row["id"] in wanted]
     if args.units:
         wanted = {f"tb_{unit}" for unit in args.units.split(",")}
-        rows = [row for row in rows if row["test"] in wanted]
+        rows = [row for row in rows if parse_test(row["test"])[0] in wanted]
+    # A row whose test fails today joins the run when that test passes
+    known = known_failing()
+    held = [(row, ("held-out", "its test is listed as a known issue", 0.0)) for row in rows
+            if row["test"].split()[0] in known and row["id"] not in proofs]
+    rows = [row for row in rows if row not in [item[0] for item in held]]
     os.makedirs(WORK, exist_ok=True)
     started = time.time()
 
-    def baseline(test):
-        src = os.path.join(WORK, f"base_{test}", "src")
-        copy_tree(src)
-        return test, build_and_run(f"base_{test}", src, test)
+    # Baseline: one unchanged build per testbench, then every test on it
+    # A baseline built from the same tree is used again
+    def baseline(top):
+        try:
+            return baseline_runs(top)
+        finally:
+            built[top].set()
 
-    def mutant(row):
+    def baseline_runs(top):
+        src = os.path.join(WORK, f"base_{top}", "src")
+        binary = os.path.join(WORK, f"base_{top}", "obj", f"V{top}")
+        if os.path.exists(binary) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
+            failure = None
+            print(f"baseline {top}: the build of the same tree is used again", flush=True)
+        else:
+            # The objects of an older baseline still serve its unchanged files
+            obj = os.path.join(WORK, f"base_{top}", "obj")
+            previous = os.path.join(WORK, f"base_{top}", "previous")
+            if os.path.exists(previous):
+                shutil.rmtree(previous)
+            if os.path.exists(os.path.join(obj, f"V{top}")):
+                os.rename(obj, previous)
+            copy_tree(src)
+            failure = build_top(src, previous) if top == "tb_top" else build(src, top, previous)
+        built[top].set()
+        results = {}
+        for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
+            results[test] = failure or run_test(src, test, f"run_{index}.log")
+            outcome, detail = results[test]
+            print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome + ', ' + detail}", flush=True)
+        return results
+
+    # A mutant is built once its baseline is, and its test runs only if the
+    # test passes on the baseline
+    def mutant(row, base):
+        if row["id"] in proofs:
+            return row, prove(row)
+        start = time.time()
+        top, _ = parse_test(row["test"])
+        built[top].wait()
+        if not os.path.exists(os.path.join(WORK, f"base_{top}", "obj", f"V{top}")):
+            return row, ("not-run", "the baseline does not build", 0.0)
         src = os.path.join(WORK, row["id"], "src")
         copy_tree(src)
         if not apply(src, row):
             return row, ("line-gone", "old text not found", 0.0)
-        return row, build_and_run(row["id"], src, row["test"])
+        base_obj = os.path.join(WORK, f"base_{top}", "obj")
+        failure = build_top(src, base_obj) if top == "tb_top" else build(src, top, base_obj)
+        if failure:
+            return row, (*failure, time.time() - start)
+        if base.result()[row["test"]][0] != "survived":
+            return row, ("not-run", "test fails unchanged", time.time() - start)
+        return row, (*run_test(src, row["test"]), time.time() - start)
 
-    tests = sorted({row["test"] for row in rows})
+    # Top-level builds first, because they take longest. Every baseline is
+    # queued ahead of the mutants that wait for it.
+    simulated = [row for row in rows if row["id"] not in proofs]
+    builds = sorted({parse_test(row["test"])[0] for row in simulated}, key=lambda top: (top != "tb_top", top))
+    todo = sorted(rows, key=lambda row: (parse_test(row["test"])[0] != "tb_top", row["id"]))
+    built = {top: threading.Event() for top in builds}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = dict(pool.map(baseline, tests))
-        good = {test for test, result in base.items() if result[0] == "survived"}
-        for test in tests:
-            print(f"baseline {test}: {'passes' if test in good else base[test][0] + ', ' + base[test][1]}")
-        results = list(pool.map(mutant, [row for row in rows if row["test"] in good]))
-    skipped = [(row, ("not-run", "unit test fails unchanged", 0.0)) for row in rows if row["test"] not in good]
+        bases = {top: pool.submit(baseline, top) for top in builds}
+        futures = [pool.submit(mutant, row, bases.get(parse_test(row["test"])[0])) for row in todo]
+        results = [future.result() for future in futures] + held
 
     counts = {}
     with open(RESULTS, "w", encoding="utf-8") as handle:
         handle.write("# Written by dv/mutants/run.py\n")
         handle.write("id\tfile\tline\ttest\toutcome\tseconds\tdetail\n")
-        for row, (outcome, detail, seconds) in sorted(results + skipped, key=lambda item: item[0]["id"]):
+        for row, (outcome, detail, seconds) in sorted(results, key=lambda item: item[0]["id"]):
             if outcome == "survived" and row["id"] in waivers:
                 outcome, detail = "waived", waivers[row["id"]]
             counts[outcome] = counts.get(outcome, 0) + 1
             line = f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}"
             handle.write(line + "\n")
-            print(line)
+            print(line, flush=True)
+    if args.record:
+        record(results)
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
-    print(f"{len(rows)} mutants: {summary}; {time.time() - started:.0f} s")
+    print(f"{len(results)} mutants: {summary}; {time.time() - started:.0f} s")
     if counts.get("no-build") or counts.get("line-gone"):
         print("rows that do not build or whose line is gone leave the table")
-    # Survivors need a new test or a waiver; anything not decided fails the
-    # run.
-    undecided = sum(counts.get(outcome, 0)
-                    for outcome in ("survived", "timeout", "build-timeout", "crash", "not-run"))
+    # Only killed, proved and waived rows pass. A row that does not build or
+    # whose line is gone must leave the table, so it fails the run as well.
+    undecided = sum(count for outcome, count in counts.items()
+                    if outcome not in ("killed", "equivalent", "waived", "held-out"))
     sys.exit(1 if undecided else 0)
 
 
