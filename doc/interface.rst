@@ -1769,9 +1769,9 @@ The occupancy of p goes up by one when a line of p is allocated into an
 invalid way or replaces a line of another partition, whose occupancy goes down
 by one. It goes down by one whenever a valid line of p is invalidated, with
 one exception. A tag double-bit error invalidates the way without a decrement,
-because the partition ID is unreadable. Such a count stays high until a
-reclaim walk of that partition or a full flush recounts it. After either, the
-occupancy equals the number of valid lines of the partition.
+because the partition ID is unreadable. Such a count stays high until the
+next reclaim walk or full flush, each of which recounts every partition. After
+either, the occupancy equals the number of valid lines of the partition.
 
 Two allocations cannot both take the last line under a limit. The occupancy
 test and update happen at the point where each allocation takes effect, one
@@ -1786,13 +1786,36 @@ APB write completes obeys the new values, and one accepted before may obey
 either.
 
 A write that clears any bit of a mask, or lowers a limit, also starts a
-reclaim walk. The walk visits every LLC set from 0 up and every way from 0 to
-15. For every valid line of a partition whose reclaim was pending when the
-walk started, it cleans and invalidates the line (dirty data to memory) when
-the way is outside the partition's mask, or when the partition's occupancy is
-above its limit. Ways that belong to an operation in progress are visited
-again later. A write that triggers a reclaim while a walk runs makes another
-walk follow the current one.
+reclaim walk. The walk visits way 0 of every LLC set from set 0 up, then way 1
+of every set, and so on to way 15. It counts, for each partition, the lines it
+has kept so far, starting from zero. The reclaim rule is decided on that count
+and never on the live occupancy. For every valid line of a partition whose
+reclaim was pending when the walk started, the walk cleans and invalidates the
+line (dirty data to memory) when
+
+* the way is outside the partition's mask, or
+* the walk has already kept as many lines of the partition as its limit.
+
+Otherwise the line is kept and counted. When no other operation changes the
+partition's lines meanwhile, it therefore ends the walk with exactly
+min(n, limit) lines, where n is the number of its lines inside its mask,
+whatever its occupancy read before the walk. The lines kept are the
+first ones in walk order. When the walk is done the occupancy is replaced by
+the count.
+
+For example, partition 7 holds one line in way 0 of each of the sets 180 to
+187, and a tag double-bit error has invalidated the line of set 183, so the
+occupancy still reads 8. Lowering the limit to 7 starts a walk that keeps all
+seven lines and leaves the occupancy at 7. Lowering it to 5 instead keeps the
+lines of sets 180, 181, 182, 184 and 185 and reclaims those of 186 and 187.
+
+Traffic keeps running during the walk and obeys the new values. A line that
+enters or leaves a slot the walk has already visited changes the walk's count
+at once. A line in a slot not yet visited is judged when the walk reaches it.
+Ways that belong to an operation in progress are left alone and counted as
+kept, and the walk is then repeated from the start with a fresh count. A
+write that triggers a reclaim while a walk runs makes another walk follow the
+current one.
 
 ``NB_STATUS.RECLAIM_BUSY`` is set from the triggering write until the last
 pending walk is done. ``NB_STATUS.RECLAIM_DONE`` and the reclaim interrupt are

@@ -9,7 +9,9 @@
 // To keep adders out of P3, P2 registers the limit shifted by -2 to +2 and P3
 // only compares.
 // An LLC walk of the maintenance engine recounts every partition on the way,
-// because a tag double-bit error drops a line without its decrement.
+// because a tag double-bit error drops a line without its decrement. A
+// reclaim walk decides on that recount, never on the live count, and uses the
+// same two-stage test to see the passes just ahead of it.
 
 module nb_part
   import nb_pkg::*;
@@ -23,7 +25,6 @@ module nb_part
   input  nb_way_mask_t   reg_part_mask [NB_PARTS],
   input  nb_part_count_t reg_part_limit[NB_PARTS],
   output nb_part_count_t part_reg_occ  [NB_PARTS],
-  output nb_part_mask_t  part_over_limit,
 
   // Stages
   input  logic         p2_valid,
@@ -44,7 +45,11 @@ module nb_part
   input nb_llc_way_t p4_walk_way,
   input nb_llc_set_t p4_set,
   input logic        recount_start,
-  input logic        recount_commit
+  input logic        recount_commit,
+
+  // Reclaim test of the line a walk pass visits
+  input  nb_part_t p3_walk_part,
+  output logic     part_walk_full_p4
 );
 
   localparam int unsigned CountW = $bits(nb_part_count_t) + 1;
@@ -232,6 +237,74 @@ module nb_part
   end
 
   // ---------------------------------------------------------------------------
+  // Reclaim test
+  // ---------------------------------------------------------------------------
+
+  // A walk pass keeps a line of a reclaimed partition only while the
+  // partition's lines in the slots already walked stay below its limit. The
+  // walk's own eviction of the slot just ahead is still in flight when the
+  // next walk pass is in P3, so the test is split across P3 and P4 like the
+  // allocation test above.
+  typedef logic signed [CountW:0] room_t;
+
+  room_t             walk_room;
+  logic [Shifts-1:0] walk_le;
+  logic              walk_commit_inc;
+  logic              walk_commit_dec;
+  logic              walk_full_less_one_q;
+  logic              walk_full_same_q;
+  logic              walk_full_plus_one_q;
+  nb_part_t          walk_part_p4_q;
+
+  assign walk_room = $signed({2'b00, reg_part_limit[p3_walk_part]}) -
+                     $signed({2'b00, shadow_q[p3_walk_part]});
+
+  // walk_le[k]: limit - walked lines <= k - 2
+  for (genvar k = 0; k < Shifts; k++) begin : g_walk_le
+    assign walk_le[k] = walk_room <= room_t'(k - 2);
+  end
+
+  assign walk_commit_inc = shadow_event_q.inc && (shadow_event_q.inc_part == p3_walk_part);
+  assign walk_commit_dec = shadow_event_q.dec && (shadow_event_q.dec_part == p3_walk_part);
+
+  // Full when walked + c + a >= limit, with c the committing shadow change and
+  // a the change of the pass ahead
+  always_ff @(posedge clk) begin
+    if (p3_valid) begin
+      walk_part_p4_q <= p3_walk_part;
+      if (walk_commit_inc && !walk_commit_dec) begin
+        walk_full_less_one_q <= walk_le[2];
+        walk_full_same_q     <= walk_le[3];
+        walk_full_plus_one_q <= walk_le[4];
+      end else if (walk_commit_dec && !walk_commit_inc) begin
+        walk_full_less_one_q <= walk_le[0];
+        walk_full_same_q     <= walk_le[1];
+        walk_full_plus_one_q <= walk_le[2];
+      end else begin
+        walk_full_less_one_q <= walk_le[1];
+        walk_full_same_q     <= walk_le[2];
+        walk_full_plus_one_q <= walk_le[3];
+      end
+    end
+  end
+
+  logic walk_ahead_inc;
+  logic walk_ahead_dec;
+
+  assign walk_ahead_inc = shadow_event_q.inc && (shadow_event_q.inc_part == walk_part_p4_q);
+  assign walk_ahead_dec = shadow_event_q.dec && (shadow_event_q.dec_part == walk_part_p4_q);
+
+  always_comb begin
+    if (walk_ahead_inc && !walk_ahead_dec) begin
+      part_walk_full_p4 = walk_full_plus_one_q;
+    end else if (walk_ahead_dec && !walk_ahead_inc) begin
+      part_walk_full_p4 = walk_full_less_one_q;
+    end else begin
+      part_walk_full_p4 = walk_full_same_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Counts
   // ---------------------------------------------------------------------------
 
@@ -252,7 +325,6 @@ module nb_part
       if (!rst_n) begin
         count_q[part]         <= '0;
         shadow_q[part]        <= '0;
-        part_over_limit[part] <= 1'b0;
       end else begin
         if (recount_commit) begin
           count_q[part] <= shadow_next;
@@ -260,7 +332,6 @@ module nb_part
           count_q[part] <= grow ? count_q[part] + 1'b1 : count_q[part] - 1'b1;
         end
         shadow_q[part]        <= recount_start ? '0 : shadow_next;
-        part_over_limit[part] <= count_q[part] > reg_part_limit[part];
       end
     end
 

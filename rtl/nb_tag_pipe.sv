@@ -168,7 +168,8 @@ module nb_tag_pipe
   nb_tag_look_t               p4_look_q;
   nb_llc_ways_t               p4_llc_busy_q;
   nb_sf_ways_t                p4_sf_busy_q;
-  logic                       p4_reclaim_evict_q;
+  logic                       p4_reclaim_line_q;
+  logic                       p4_reclaim_outside_q;
 
   logic                       p5_valid_q;
   nb_bank_t                   p5_bank_q;
@@ -442,12 +443,17 @@ module nb_tag_pipe
   nb_way_mask_t alloc_mask;
   logic         p4_at_limit;
   nb_llc_row_t  p4_llc_after;
-  nb_part_mask_t part_over_limit;
   logic          p4_walk;
 
   assign p4_walk = (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
                    ((p4_op_q.maint_kind == NB_MAINT_FLUSH_LLC) ||
                     (p4_op_q.maint_kind == NB_MAINT_RECLAIM));
+
+  nb_llc_entry_t p3_target;
+  logic          p3_reclaim_line;
+  logic          p3_reclaim_outside;
+  logic          p4_walk_full;
+  logic          p4_reclaim_evict;
 
   nb_part u_part (
     .clk             (clk),
@@ -455,7 +461,6 @@ module nb_tag_pipe
     .reg_part_mask   (reg_pipe_part_mask),
     .reg_part_limit  (reg_pipe_part_limit),
     .part_reg_occ    (pipe_reg_part_occ),
-    .part_over_limit (part_over_limit),
     .p2_valid        (p2_valid_q),
     .p2_part         (p2_rec_q.part),
     .part_mask_p3    (alloc_mask),
@@ -470,19 +475,18 @@ module nb_tag_pipe
     .p4_walk_way     (p4_op_q.setway_way),
     .p4_set          (p4_set),
     .recount_start   (maint_pipe_recount_start),
-    .recount_commit  (maint_pipe_recount_commit)
+    .recount_commit  (maint_pipe_recount_commit),
+    .p3_walk_part    (p3_target.part),
+    .part_walk_full_p4(p4_walk_full)
   );
 
   // A reclaim pass takes its way when the line's partition is being
-  // reclaimed and the way lies outside its mask or the partition is over
-  // its limit
-  nb_llc_entry_t p3_target;
-  logic          p3_reclaim_evict;
-
-  assign p3_target        = p3_llc_q[p3_op_q.setway_way];
-  assign p3_reclaim_evict = p3_target.valid && maint_pipe_reclaim_part[p3_target.part] &&
-                            (!reg_pipe_part_mask[p3_target.part][p3_op_q.setway_way] ||
-                             part_over_limit[p3_target.part]);
+  // reclaimed and the way lies outside its mask, or the walk has already
+  // kept as many of the partition's lines as its limit allows
+  assign p3_target          = p3_llc_q[p3_op_q.setway_way];
+  assign p3_reclaim_line    = p3_target.valid && maint_pipe_reclaim_part[p3_target.part];
+  assign p3_reclaim_outside = !reg_pipe_part_mask[p3_target.part][p3_op_q.setway_way];
+  assign p4_reclaim_evict   = p4_reclaim_line_q && (p4_reclaim_outside_q || p4_walk_full);
 
   nb_tag_lookup #(
     .LLC_SETS(LLC_SETS)
@@ -524,7 +528,8 @@ module nb_tag_pipe
       p4_look_q     <= p3_look;
       p4_llc_busy_q <= p3_llc_busy_q;
       p4_sf_busy_q  <= p3_sf_busy_q;
-      p4_reclaim_evict_q <= p3_reclaim_evict;
+      p4_reclaim_line_q    <= p3_reclaim_line;
+      p4_reclaim_outside_q <= p3_reclaim_outside;
     end
   end
 
@@ -599,7 +604,7 @@ module nb_tag_pipe
     .flush_active (maint_pipe_flush_active),
     .llc_busy     (p4_llc_busy_q),
     .sf_busy      (p4_sf_busy_q),
-    .reclaim_evict(p4_reclaim_evict_q),
+    .reclaim_evict(p4_reclaim_evict),
     .maint_valid  (dec_maint_valid),
     .maint_result (dec_maint)
   );

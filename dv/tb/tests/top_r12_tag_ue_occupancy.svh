@@ -1,12 +1,18 @@
 // A tag double-bit error invalidates a way of partition 7 without a
 // decrement, so its occupancy stays one high. A reclaim walk of partition 7
-// then recounts it, and a full flush recounts every partition to zero.
+// then recounts it and keeps all seven lines. A walk to a limit of five keeps
+// the first five in walk order, and a full flush recounts every partition to
+// zero.
 
 task automatic top_r12_tag_ue_occupancy();
   logic [31:0] occupancy;
   logic [63:0] value;
   logic poison;
   nb_addr_t lines[$];
+  int walk_order[$];
+  int slot_line[int];
+  int slot;
+  int kept;
 
   wait_init();
   if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
@@ -41,9 +47,34 @@ task automatic top_r12_tag_ue_occupancy();
     if (i != 3) tb_check(llc_way_of(lines[i]) >= 0, $sformatf(
                          "line %0d was reclaimed although the recount is within the limit", i));
 
+  // Down to five: the walk keeps the first five lines in walk order, which
+  // visits way 0 of every set, then way 1, and so on
+  foreach (lines[i]) begin
+    if (i == 3) continue;
+    slot = llc_way_of(lines[i]) * LLC_SETS + int'(llc_set_of(lines[i]));
+    walk_order.push_back(slot);
+    slot_line[slot] = i;
+  end
+  walk_order.sort();
+  set_partition(7, 16'hFFFF, 16'd5);
+  wait_reclaim();
+  wait_quiet();
+  reg_read(part_occupancy_reg(7), occupancy);
+  tb_check(occupancy == 5, $sformatf("occupancy %0d after the walk to limit 5, expected 5",
+                                     occupancy));
+  foreach (walk_order[k]) begin
+    int i;
+    i = slot_line[walk_order[k]];
+    if (k < 5) tb_check(llc_way_of(lines[i]) >= 0, $sformatf(
+                        "line %0d, number %0d in walk order, was reclaimed under limit 5", i, k));
+    else tb_check(llc_way_of(lines[i]) < 0, $sformatf(
+                  "line %0d, number %0d in walk order, was kept under limit 5", i, k));
+  end
+
   // A second error, then a full flush recounts to zero
-  inject_llc_tag_ue(lines[5]);
-  l2_load(4, llc_line(185, 2, 26), value, poison);
+  kept = slot_line[walk_order[0]];
+  inject_llc_tag_ue(lines[kept]);
+  l2_load(4, llc_line(180 + kept, 2, 26), value, poison);
   wait_quiet();
   full_flush();
   for (int p = 0; p < NB_PARTS; p++) begin
