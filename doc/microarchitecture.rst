@@ -306,6 +306,19 @@ clears the way in P2, before the comparison, so it changes no count.
 A write to ``NB_PART_WAYMASK`` that clears a bit, or to ``NB_PART_LIMIT`` that
 lowers the value, sets the partition in the engine's reclaim mask.
 
+Every LLC walk (flush or reclaim) also keeps a shadow count per partition,
+cleared when the walk starts. A walk pass adds the line it leaves in its way,
+and any other pass adds its event only when its slot is one the walk has
+already visited. When the walk ends without a busy way, the shadow counts
+replace the live ones. A reclaim pass decides on the shadow count of the
+line's partition and never on the live count, which a tag double-bit error
+can leave high. The test is split like the allocation test: P3 computes the
+room left (limit minus shadow count) for the line's partition and registers
+the three outcomes, and P4 picks one by the shadow event of the pass just
+ahead. Walk passes issue three cycles apart, so without that split every
+walk pass would miss the eviction of the one before it and could reclaim
+two lines of a partition in consecutive slots where one was enough.
+
 Maintenance and scrubbing
 -------------------------
 
