@@ -148,8 +148,10 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - No decrement on a tag double-bit error. A reclaim walk or a full
        flush recounts.
-     - ``top_r12_tag_ue_occupancy`` (fails, known issue: the order of the
-       recount and the reclaim decision in a walk is not settled)
+     - Unit testbench ``tb_part`` (passes), which checks every reclaim
+       decision and the recount after lines are dropped uncounted.
+       ``top_r12_tag_ue_occupancy`` has not been run against the current RTL
+       and stays a known issue until it passes.
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
