@@ -150,8 +150,9 @@ A failing test stays in ``make test`` and is listed in
        flush recounts.
      - Unit testbench ``tb_part`` (passes), which checks every reclaim
        decision and the recount after lines are dropped uncounted.
-       ``top_r12_tag_ue_occupancy`` has not been run against the current RTL
-       and stays a known issue until it passes.
+       ``top_r12_tag_ue_occupancy`` passes its own checks and fails only
+       the end-of-test memory comparison (known issue: the scoreboard
+       expects the two damaged clean lines poisoned).
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor

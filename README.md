@@ -139,7 +139,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Issue | Reason |
 |---|---|
 | top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
-| top_r12_tag_ue_occupancy | the reclaim rule is now in the specification and the RTL follows it (unit testbench tb_part passes), but the top-level test has not been run against the new RTL yet |
+| top_r12_tag_ue_occupancy | the test's own occupancy and reclaim checks pass, but the end-of-test memory comparison fails on the two clean lines whose tags were damaged, which the scoreboard expects poisoned (see the known-issues file) |
 | End-of-test flush | six tests skip the final flush comparison (`+no_final_flush` in `top_tests.txt`): top_r8_poison_wb, top_tag_sf_ue_poison, top_scrub_smoke, top_scrub_errors and top_uc5_error_injection inject errors into clean lines, whose poisoned LLC copy a flush drops while memory keeps the good data, and the scoreboard does not model that drop; top_policy_exact checks every snoop against its one-request model, which has no flush |
 | Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
 | Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not measured |
