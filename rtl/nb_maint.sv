@@ -286,6 +286,11 @@ module nb_maint
   assign llc_feedback_busy = pipe_maint_valid_p5 && pipe_maint_p5.busy;
   assign sf_feedback       = pipe_maint_valid_p5 && (pipe_maint_p5.kind == NB_MAINT_SF_PROBE);
 
+  // Lines of the probed SF set, data only
+  always_ff @(posedge clk) begin
+    if ((step_q == STEP_SF_WAIT) && sf_feedback) sf_line_q <= pipe_maint_p5.sf_line;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_q       <= JOB_IDLE;
@@ -343,7 +348,6 @@ module nb_maint
           STEP_SF_WAIT: begin
             if (sf_feedback) begin
               sf_todo_q <= pipe_maint_p5.sf_valid & ~pipe_maint_p5.sf_busy;
-              sf_line_q <= pipe_maint_p5.sf_line;
               if ((pipe_maint_p5.sf_valid & pipe_maint_p5.sf_busy) != '0) rewalk_q <= 1'b1;
               sf_set_q <= sf_set_q + 1'b1;
               step_q   <= STEP_SF_LINES;
