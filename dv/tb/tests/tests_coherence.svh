@@ -11,3 +11,7 @@
 `include "top_two_core_races.svh"
 `include "top_random_hot.svh"
 `include "top_reset_points.svh"
+`include "top_amo_victim_ahead_of_waiter.svh"
+`include "top_amo_holder.svh"
+`include "top_amo_flush.svh"
+`include "top_amo_reclaim.svh"

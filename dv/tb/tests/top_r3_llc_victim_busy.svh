@@ -4,6 +4,7 @@
 // may take or touch the busy way.
 
 `include "feature_helpers.svh"
+`include "amo_helpers.svh"
 
 // Fill a set with sixteen clean lines, all at RRPV 0 after a read hit, so
 // the plain victim choice would take way 0 (the target line).
@@ -32,6 +33,10 @@ task automatic top_r3_llc_victim_busy();
   logic [7:0] payload[$];
   logic [1:0] resp;
   logic error;
+  logic [63:0] words[$];
+  nb_llc_entry_t entry;
+  int way;
+  int answer;
   bit stash_done;
   io_posted_t stash_write;
   longint command_written;
@@ -65,6 +70,14 @@ task automatic top_r3_llc_victim_busy();
   join
   l2_set_snoop_delay(1, 0, 0);
   wait_quiet();
+
+  // The result stays dirty in way 0, the newcomer took another way, and
+  // nothing of the target went to memory
+  tb_check(llc_entry_of(target, entry, way) && way == 0 && entry.dirty, $sformatf(
+           "atomic result in way %0d dirty %0d, expected dirty in way 0", way, entry.dirty));
+  tb_check(llc_way_of(newcomer) > 0, $sformatf("the newcomer is in way %0d", llc_way_of(newcomer)));
+  tb_check(count_mem(1'b1, line_of(target), start) == 0,
+           "the target went to memory although its atomic hit in the LLC");
   load_expect(10, target, owner_value + 64'd17, "atomic result");
   load_expect(11, newcomer, newcomer_value, "allocated line");
 
@@ -131,6 +144,16 @@ task automatic top_r3_llc_victim_busy();
   tb_check(memory_word(target) == 64'h5157_5157_5157_5157, $sformatf(
            "memory holds %h after the set/way clean-invalidate, expected the atomic's result",
            memory_word(target)));
+  // One memory write, the clean-invalidate's, after the atomic answered
+  memory_write_words(line_of(target), 0, start, words);
+  tb_check(words.size() == 1 && words[0] === 64'h5157_5157_5157_5157, $sformatf(
+           "memory writes of the target were {%s}, expected only the atomic's result",
+           words_text(words)));
+  answer = atomic_dat(9, target, start);
+  foreach (mem_aw_log[i])
+  if (mem_aw_log[i].line == line_of(target) && longint'(mem_aw_log[i].cycle) >= start)
+    tb_check(mem_aw_log[i].cycle > dat_log[answer].cycle,
+             "the set/way write of the target reached memory before the atomic answered");
   l2_set_snoop_delay(1, 0, 0);
   wait_quiet();
   load_expect(10, target, 64'h5157_5157_5157_5157, "atomic result after set/way");
