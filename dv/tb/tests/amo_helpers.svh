@@ -23,7 +23,10 @@ endfunction
 function automatic string words_text(input logic [63:0] words[$]);
   string text;
   text = "";
-  foreach (words[i]) text = {text, (i == 0) ? "" : " ", $sformatf("%h", words[i])};
+  foreach (words[i]) begin
+    if (i > 0) text = {text, " "};
+    text = {text, $sformatf("%h", words[i])};
+  end
   return text;
 endfunction
 

@@ -6,12 +6,14 @@
 `include "feature_helpers.svh"
 `include "amo_helpers.svh"
 
+// Written by the threads of the test, one per atomic
+bit amo_flush_placed[int];
+
 task automatic top_amo_flush();
   localparam int ATOMICS = 16;
   nb_addr_t lines[ATOMICS];
   logic [63:0] expected_old[ATOMICS];
   logic [63:0] expected_word[ATOMICS];
-  bit in_flush[ATOMICS];
   int placed_in_flush;
   int region;
   logic [31:0] status;
@@ -49,11 +51,11 @@ task automatic top_amo_flush();
     expected_word[index] = nb_ref_features_pkg::amo_new_value(nb_amo_op_e'(index % 7), 1'b1, word,
                                                               64'h0000_0100_0000_0011 * (index + 1),
                                                               word);
-    in_flush[index] = 1'b0;
   end
 
   // Flush, and the atomics spread over it
   amo_p1_log.delete();
+  amo_flush_placed.delete();
   amo_watch = 1'b1;
   reg_write(NB_IRQ_STATUS, 32'(1) << IRQ_FLUSH_DONE);
   reg_write(NB_MAINT_CMD, 32'(MAINT_FULL_FLUSH));
@@ -78,14 +80,14 @@ task automatic top_amo_flush();
                  expected_old[atomic]));
 
         // The data pass follows the answer
-        for (int waited = 0; ; waited++) begin
-          atomic_passes(line_of(lines[atomic]), start, first, data);
-          if (data >= 0) break;
+        atomic_passes(line_of(lines[atomic]), start, first, data);
+        for (int waited = 0; data < 0; waited++) begin
           if (waited > 3000) tb_fail($sformatf("atomic %0d made no data pass", atomic));
           @(posedge clk);
+          atomic_passes(line_of(lines[atomic]), start, first, data);
         end
         if (amo_p1_log[data].flush_active) begin
-          in_flush[atomic] = 1'b1;
+          amo_flush_placed[atomic] = 1'b1;
           wait_cycles(8);
           tb_check(llc_way_of(lines[atomic]) < 0, $sformatf(
                    "atomic %0d placed its result in the LLC under the flush rule", atomic));
@@ -104,7 +106,7 @@ task automatic top_amo_flush();
   amo_watch = 1'b0;
   placed_in_flush = 0;
   for (int index = 0; index < ATOMICS; index++) begin
-    if (!in_flush[index]) continue;
+    if (!amo_flush_placed.exists(index)) continue;
     placed_in_flush++;
     tb_check(memory_word(lines[index]) == expected_word[index], $sformatf(
              "atomic %0d placed under the flush: memory holds %h, expected %h", index,

@@ -22,8 +22,6 @@ task automatic top_amo_reclaim();
   logic poison;
   logic error_r;
   logic error_q;
-  bit done_r;
-  bit done_q;
   longint start;
   int region;
   int way;
@@ -55,29 +53,17 @@ task automatic top_amo_reclaim();
   amo_busy_log.delete();
   amo_watch = 1'b1;
   start = cycle;
-  done_r = 1'b0;
-  done_q = 1'b0;
   fork
+    l2_atomic(9, line_r, NB_AMO_ADD, 1'b1, 64'h33, 64'd0, old_r, error_r);
     begin
-      l2_atomic(9, line_r, NB_AMO_ADD, 1'b1, 64'h33, 64'd0, old_r, error_r);
-      done_r = 1'b1;
-    end
-  join_none
-  for (int waited = 0; count_snoops(1, line_of(line_r), start, cycle + 1) == 0; waited++) begin
-    if (waited > 2000) tb_fail("core 9's atomic never snooped core 1");
-    @(posedge clk);
-  end
-  set_partition(0, NEW_MASK, 16'hFFFF);
-  fork
-    begin
+      for (int waited = 0; count_snoops(1, line_of(line_r), start, cycle + 1) == 0; waited++) begin
+        if (waited > 2000) tb_fail("core 9's atomic never snooped core 1");
+        @(posedge clk);
+      end
+      set_partition(0, NEW_MASK, 16'hFFFF);
       l2_atomic(10, line_q, NB_AMO_SWAP, 1'b1, swap_value, 64'd0, old_q, error_q);
-      done_q = 1'b1;
     end
-  join_none
-  for (int waited = 0; !(done_r && done_q); waited++) begin
-    if (waited > 5000) tb_fail("an atomic never finished");
-    @(posedge clk);
-  end
+  join
   l2_set_snoop_delay(1, 0, 0);
   tb_check(!error_r && old_r == base, $sformatf("atomic on R returned %h (error %0d), expected %h",
                                                 old_r, error_r, base));

@@ -137,20 +137,20 @@ task automatic top_amo_upgrade_race();
       atomic_answer = find_dat(5, req_log[atomic].msg.txn, start);
       if (req_log[upgrade].msg.op == NB_REQ_UPGRADE && atomic_answer >= 0 &&
           req_log[upgrade].cycle < dat_log[atomic_answer].cycle) begin
-        int data;
+        int reply;
         raced[1]++;
 
         // Served as a ReadUnique on a dirty LLC hit with no other holder
-        data = find_dat(3, req_log[upgrade].msg.txn, start);
-        tb_check(data >= 0, "the Upgrade after the atomic got no DAT");
+        reply = find_dat(3, req_log[upgrade].msg.txn, start);
+        tb_check(reply >= 0, "the Upgrade after the atomic got no DAT");
         tb_check(find_rsp(3, req_log[upgrade].msg.txn, start) < 0,
                  "the Upgrade after the atomic got an RSP");
-        tb_check(dat_log[data].msg.data[63:0] == expected_word, $sformatf(
+        tb_check(dat_log[reply].msg.data[63:0] == expected_word, $sformatf(
                  "the Upgrade's DAT holds %h, expected the atomic's result %h",
-                 dat_log[data].msg.data[63:0], expected_word));
-        tb_check(dat_log[data].msg.state == NB_MESI_M && dat_log[data].msg.c4, $sformatf(
-                 "the Upgrade's DAT granted %s with c4 %0d, expected M with c4 from a dirty hit",
-                 dat_log[data].msg.state.name(), dat_log[data].msg.c4));
+                 dat_log[reply].msg.data[63:0], expected_word));
+        tb_check(dat_log[reply].msg.state == NB_MESI_M && dat_log[reply].msg.c4, $sformatf(
+                 "the Upgrade's DAT granted state %0d with c4 %0d, expected M (3) with c4",
+                 dat_log[reply].msg.state, dat_log[reply].msg.c4));
       end
     end
     l2_set_snoop_delay(3, 0, 0);

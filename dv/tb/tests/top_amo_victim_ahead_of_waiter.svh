@@ -59,8 +59,6 @@ task automatic top_amo_victim_ahead_of_waiter();
     logic poison;
     logic first_error;
     logic second_error;
-    bit first_done;
-    bit second_done;
     bit use_stash;
     bit released;
     io_posted_t stashes[$];
@@ -111,59 +109,50 @@ task automatic top_amo_victim_ahead_of_waiter();
     end
     wait_quiet();
 
-    // Core 5's atomic passes, and core 6's links behind it
+    // Core 5's atomic passes and core 6's links behind it. A stream then
+    // runs until the waiter passes, and the DAT hold ends part way.
     start = cycle;
-    first_done = 1'b0;
-    second_done = 1'b0;
-    hold_channel(CH_DAT, 1'b1);
-    fork
-      begin
-        l2_atomic(5, line_b, NB_AMO_ADD, 1'b1, first_operand, 64'd0, first_old, first_error);
-        first_done = 1'b1;
-      end
-    join_none
-    wait_event(EV_PASS, line_b, start, 2000, "core 5's atomic pass");
-    fork
-      begin
-        l2_atomic(6, line_b, NB_AMO_ADD, 1'b1, second_operand, 64'd0, second_old, second_error);
-        second_done = 1'b1;
-      end
-    join_none
-    wait_event(EV_LINK, line_b, start, 2000, "core 6's atomic link");
-    link = coh_find(EV_LINK, line_of(line_b), start);
-    waiter = coh_log[link].trk;
-
-    // The stream runs until the waiter passes. The DAT hold ends part way.
-    stream_start = cycle;
     released = 1'b0;
     sent = 0;
-    while (sent < stream.size() && pass_of(line_of(line_b), waiter, start) < 0) begin
-      if (use_stash) begin
-        logic [7:0] payload[$];
-        io_posted_t posted;
-        payload_fill(payload, 64, 8'(16 * round + sent), 8'd3);
-        io_post(stream[sent], payload, 1'b1, 4'd0, 8'(sent), posted);
-        stashes.push_back(posted);
-      end else begin
-        fork
-          automatic int index = sent;
-          l2_evict(8 + index % 4, stream[index]);
-        join_none
+    waiter = -1;
+    hold_channel(CH_DAT, 1'b1);
+    fork
+      l2_atomic(5, line_b, NB_AMO_ADD, 1'b1, first_operand, 64'd0, first_old, first_error);
+      begin
+        wait_event(EV_PASS, line_b, start, 2000, "core 5's atomic pass");
+        l2_atomic(6, line_b, NB_AMO_ADD, 1'b1, second_operand, 64'd0, second_old, second_error);
       end
-      sent++;
-      wait_cycles(spacing);
-      if (!released && cycle - stream_start >= release_after) begin
+      begin
+        wait_event(EV_PASS, line_b, start, 2000, "core 5's atomic pass");
+        wait_event(EV_LINK, line_b, start, 2000, "core 6's atomic link");
+        link = coh_find(EV_LINK, line_of(line_b), start);
+        waiter = coh_log[link].trk;
+        stream_start = cycle;
+        while (sent < stream.size() && pass_of(line_of(line_b), waiter, start) < 0) begin
+          if (use_stash) begin
+            logic [7:0] payload[$];
+            io_posted_t posted;
+            payload_fill(payload, 64, 8'(16 * round + sent), 8'd3);
+            io_post(stream[sent], payload, 1'b1, 4'd0, 8'(sent), posted);
+            stashes.push_back(posted);
+          end else begin
+            fork
+              automatic int index = sent;
+              l2_evict(8 + index % 4, stream[index]);
+            join_none
+          end
+          sent++;
+          wait_cycles(spacing);
+          if (!released && cycle - stream_start >= release_after) begin
+            hold_channel(CH_DAT, 1'b0);
+            released = 1'b1;
+          end
+        end
         hold_channel(CH_DAT, 1'b0);
-        released = 1'b1;
       end
-    end
-    hold_channel(CH_DAT, 1'b0);
+    join
 
-    // Both atomics answer, then the stream drains
-    for (int waited = 0; !(first_done && second_done); waited++) begin
-      @(posedge clk);
-      if (waited > 20000) tb_fail($sformatf("round %0d: an atomic on B never finished", round));
-    end
+    // The stream drains
     foreach (stashes[i]) begin
       logic [1:0] resp;
       io_finish(stashes[i], resp);
