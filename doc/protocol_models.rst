@@ -408,7 +408,14 @@ that of the last run of each test on its own.
        an unrelated write-back's pass, the retrying read of A took B's SF
        way as B's first waiter woke, the back-invalidation of B was inserted
        ahead of the waiter (4 of 16 rounds), and every waiter read the newest
-       B. The atomic form needs atomics.
+       B. The atomic form is the next row.
+   * - 1, atomic form
+     - ``top_amo_victim_ahead_of_waiter``
+     - Written, not yet run. B sits dirty in way 0 of a full set at RRPV
+       3, core 6's atomic waits behind core 5's, and a stream of dirty
+       write-backs or stashes to the set must evict B between core 5's data
+       pass and core 6's pass. The test fails when no victim of B is
+       inserted ahead of the waiting atomic in 16 rounds.
    * - 2
      - ``top_mem_write_chain_order``
      - Fails, window not reached. The read that forwards from the victim

@@ -22,8 +22,8 @@ task automatic top_amo_holder();
     nb_amo_op_e op;
     nb_mesi_e state;
     nb_mesi_e held;
-    nb_llc_entry_t before;
-    nb_llc_entry_t after;
+    nb_llc_entry_t entry_before;
+    nb_llc_entry_t entry_after;
     nb_core_mask_t presence;
     logic [63:0] word_before;
     logic [63:0] expected_old;
@@ -77,7 +77,7 @@ task automatic top_amo_holder();
                                       held.name(), state.name()));
     presence = sf_presence_of(line);
     tb_check(presence[2], $sformatf("case %0d: core 2 not in presence before its atomic", index));
-    llc_hit = llc_entry_of(line, before, way);
+    llc_hit = llc_entry_of(line, entry_before, way);
     tb_check(llc_hit == (kind == 0 || kind >= 4), $sformatf(
              "case %0d: LLC copy present %0d before the atomic", index, llc_hit));
 
@@ -123,16 +123,16 @@ task automatic top_amo_holder();
     void'(u_l2.l2_holds(2, line, held));
     tb_check(held == NB_MESI_I, $sformatf("case %0d: core 2 still holds the line", index));
     tb_check(sf_way_of(line) < 0, $sformatf("case %0d: SF entry left after the atomic", index));
-    tb_check(llc_entry_of(line, after, way) && after.dirty, $sformatf(
+    tb_check(llc_entry_of(line, entry_after, way) && entry_after.dirty, $sformatf(
              "case %0d: the result is not dirty in the LLC", index));
     if (llc_hit)
-      tb_check(after.cls == before.cls && after.rrpv == before.rrpv, $sformatf(
+      tb_check(entry_after.cls == entry_before.cls && entry_after.rrpv == entry_before.rrpv, $sformatf(
                "case %0d: an in-place result changed class %0d to %0d or RRPV %0d to %0d", index,
-               before.cls, after.cls, before.rrpv, after.rrpv));
+               entry_before.cls, entry_after.cls, entry_before.rrpv, entry_after.rrpv));
     else
-      tb_check(after.cls == NB_CLASS_C3 && after.rrpv == 2'd2, $sformatf(
+      tb_check(entry_after.cls == NB_CLASS_C3 && entry_after.rrpv == 2'd2, $sformatf(
                "case %0d: allocated result has class %0d RRPV %0d, expected C3 at 2", index,
-               after.cls, after.rrpv));
+               entry_after.cls, entry_after.rrpv));
     load_expect(5 + index % 8, {address[NB_ADDR_W-1:3], 3'd0}, expected_word, $sformatf(
                 "case %0d: word after the atomic", index));
     l2_flush_all();
