@@ -34,9 +34,9 @@ A failing test stays in ``make test`` and is listed in
      - A tracker retires only after its last W beat. The memory port keeps a
        write-pending table from AW to B, and any AR or AW for a pending line
        waits for that B.
-     - ``top_r1_mem_write_order`` (snoop, I/O and atomic parts; passed
-       before its atomic part gained the order of memory writes and a second
-       pair of atomics, not run since).
+     - ``top_r1_mem_write_order`` (passes, snoop, I/O and atomic parts, with
+       the order of the atomics' memory writes checked against their old
+       values).
        ``top_miss_on_dirty_wbb`` (passes) reads a line whose write waits
        for W and then for B. ``top_mem_write_chain_order`` (fails, window
        not reached, see the protocol models).
@@ -60,9 +60,8 @@ A failing test stays in ``make test`` and is listed in
      - Serious
      - The owned-way masks of R2 cover LLC ways too. Set/way, flush and scrub
        passes skip owned ways and come back to them.
-     - ``top_r3_llc_victim_busy`` (atomic, stash and set/way parts; passed
-       before the atomic parts gained checks of the busy way and of the
-       memory writes, not run since)
+     - ``top_r3_llc_victim_busy`` (passes, atomic, stash and set/way parts).
+       ``top_amo_reclaim`` (passes) aims a reclaim walk at an atomic's way.
    * - R4
      - A dead dirty write-back drains to memory from a WBB. A ReadShared
        takes the line from the WBB, writes it and retires. A later ReadShared

@@ -411,11 +411,11 @@ that of the last run of each test on its own.
        B. The atomic form is the next row.
    * - 1, atomic form
      - ``top_amo_victim_ahead_of_waiter``
-     - Written, not yet run. B sits dirty in way 0 of a full set at RRPV
-       3, core 6's atomic waits behind core 5's, and a stream of dirty
-       write-backs or stashes to the set must evict B between core 5's data
-       pass and core 6's pass. The test fails when no victim of B is
-       inserted ahead of the waiting atomic in 16 rounds.
+     - Passes. B sits dirty in way 0 of a full set at RRPV 3 and core 6's
+       atomic waits behind core 5's while a stream of dirty write-backs or
+       stashes runs into the set. Over 16 rounds B was evicted 13 times, 6
+       of them ahead of the waiting atomic (5 in write-back rounds, 1 in a
+       stash round), and core 6 always read core 5's result.
    * - 2
      - ``top_mem_write_chain_order``
      - Fails, window not reached. The read that forwards from the victim
