@@ -210,8 +210,10 @@ fix the counterexamples below.
    reads see its data.
 #. The WBB reserve applies to EvictNotices as well as WriteBacks, because
    both take a WBB.
-#. A ReadShared, ReadUnique or atomic from a core that is already in
-   presence is a protocol error. It never happened in the models.
+#. A ReadShared or ReadUnique from a core that is already in presence is a
+   protocol error. It never happened in the models. An atomic from a core in
+   presence is legal, because the atomic's SnpInvalidate goes to the
+   requester too, which answers it from S, E or M like any other holder.
 
 Where the rules sit in the RTL
 ------------------------------
