@@ -30,9 +30,19 @@ class ReportError(Exception):
     pass
 
 
+def unit_name(name):
+    return name.replace("\\", "")
+
+
 def unit_of(pin):
-    match = re.match(r"^\\?([^./]+)[./]", pin)
-    return match.group(1) if match else "(port)"
+    # A pin is instance/pin, and a port has no slash. A flop of the top
+    # module itself has no hierarchy in its instance name and counts under
+    # "-", like the cells of the top module in the cell table.
+    if "/" not in pin:
+        return "(port)"
+    instance = unit_name(pin.rsplit("/", 1)[0])
+    match = re.match(r"^([^./]+)[./]", instance)
+    return match.group(1) if match else "-"
 
 
 def split_sections(lines):
@@ -133,7 +143,7 @@ def parse(path):
                 match = re.fullmatch(r"unit (\S+) cells (\d+) flops (\d+) macros (\d+)", text)
                 if not match:
                     bad(number, text)
-                result["units"][match.group(1)] = [int(v) for v in match.groups()[1:]]
+                result["units"][unit_name(match.group(1))] = [int(v) for v in match.groups()[1:]]
             elif key == "routing":
                 match = re.fullmatch(r"(nets without routing|router DRC violations) (\d+)", text)
                 if not match:
