@@ -130,8 +130,12 @@ A failing test stays in ``make test`` and is listed in
        and the link move to the next stage beside the SRAM read. A conflict
        squashes the slot.
      - ``make synth`` timing report: no run of the current RTL has
-       finished, so the P1 path is not yet timed. ``top_hit_latency``
-       (passes, 11 cycles since the data RAM was staged).
+       finished, so P0 and P1 are not timed whole. Out of context
+       (``make -C syn unit``) the arbiter takes 1,361 ps and the tag
+       pipeline 909 ps of the P0 path, about 2.4 ns with the port-busy gate,
+       and no register path of either unit fails. The tracker side of P1
+       was not timed. ``top_hit_latency`` (passes, 11 cycles since the data
+       RAM was staged).
    * - R11
      - On a store-miss stream each fill brings a dirty eviction. With WBBs
        held until B, about 30 WBBs were needed to drain, more than the 28
@@ -186,10 +190,11 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - Three 1R1W arrays (MSHRs, and the WBBs split in two), each four
        macros wide.
-     - ``make synth`` macro count: no run of the current RTL has finished.
-       The tiling gives four 128x64 register files for the MSHR array and
-       six 32x46 register files for each WBB array (no 32-row 64-bit macro
-       exists), 16 in all, as diagnostic runs of older RTL counted.
+     - ``make synth`` macro count: no run of the current RTL has finished,
+       at either size. The tiling gives four 128x64 register files for the
+       MSHR array and six 32x46 register files for each WBB array (no 32-row
+       64-bit macro exists), 16 in all, as diagnostic runs of older RTL
+       counted.
    * - R18
      - A plain interleave hash on address bits [8:6] would give each slice
        one bank and an eighth of its sets.

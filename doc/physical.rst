@@ -193,15 +193,18 @@ Project targets
 =================  ==========================================================
 Target             Outcome
 =================  ==========================================================
-``make synth``     not finished. The full-size run with the RTL below was
-                   still in ABC technology mapping when this was written,
-                   after two and a half hours on a machine shared with
-                   several other builds (load average above 30 on eight
-                   cores). No timing report of the shipped config exists
-                   yet.
-256 KiB synthesis  not run (``make -C syn synth SYNTH_SETS=256``). It waits
-                   for the full-size run, because only one flow job runs at a
-                   time on these machines.
+``make synth``     not finished. The flat run of earlier RTL sat in ABC
+                   technology mapping for hours. With
+                   ``SYNTH_HIERARCHICAL=1`` ABC maps every kept module on its
+                   own, and a full-size run of the current RTL started that
+                   way was still mapping modules (about 80 done, the trackers not
+                   yet reached) after two hours and a quarter, with a load
+                   average near 35 on eight cores. No timing report of the
+                   full-size slice exists.
+256 KiB synthesis  not finished (``make -C syn synth SYNTH_SETS=256`` with
+                   ``SYNTH_HIERARCHICAL=1``). The run had mapped the trackers
+                   and was in the last tracker submodules at the same time,
+                   so no cell count of the slice exists either.
 ``make pnr``       not run (see below).
 =================  ==========================================================
 
@@ -236,15 +239,97 @@ the read register it replaces.
 Units out of context
 --------------------
 
-Each unit was synthesized alone with ``make -C syn unit`` at the parameters
-shown (defaults are the full size). These runs were made on the RTL as it
-stood before the ingress and data bank changes described above, and before
-the virtual I/O clock, and they have not been repeated since. They are the
-best figures we have of where the cells go, not a sign-off. Port paths in
-these runs assume that the far side takes 900 ps, which is pessimistic for a
-port that faces another unit of the slice.
+Each unit below was synthesized alone with ``make -C syn unit`` at its default
+parameters (full size) on the current RTL and constraints, with
+``NUM_CORES=2``. The run of each unit names its own files in ``UNIT_FILES``,
+which are the packages it imports and the files of its instances.
 
-.. list-table::
+.. code-block:: text
+
+   make -C syn unit UNIT=nb_tag_pipe UNIT_FILES="rtl/nb_pkg.sv rtl/nb_io_pkg.sv \
+        rtl/nb_ecc_pkg.sv rtl/nb_ram_sp.sv rtl/nb_tag_pkg.sv rtl/nb_maint_pkg.sv \
+        rtl/nb_entry_ecc.sv rtl/nb_srrip.sv rtl/nb_sf_victim.sv \
+        rtl/nb_tag_lookup.sv rtl/nb_part.sv rtl/nb_decide.sv rtl/nb_tag_pipe.sv"
+   make -C syn unit UNIT=nb_issue_arb UNIT_FILES="rtl/nb_pkg.sv \
+        rtl/nb_io_pkg.sv rtl/nb_maint_pkg.sv rtl/nb_issue_arb.sv"
+
+A unit run charges 900 ps to the far side of every port, on inputs and
+outputs alike. A path from an input port to an output port therefore gets
+only 1,140 ps of logic, although in the slice such a path usually starts at a
+flop of one unit and ends at a flop of another. We read port paths as the
+share a unit takes of a path that crosses it, and add the shares by hand for
+the paths that matter. Register-to-register paths inside a unit are timed as
+they are in the slice, without wires.
+
+.. list-table:: Current RTL, WC corner, before placement (slack in ps)
+   :header-rows: 1
+
+   * - Unit
+     - Setup WNS
+     - Worst path
+     - Worst register or macro endpoint
+     - Cells
+     - Flops
+     - Macros
+   * - nb_tag_pipe
+     - 106.8
+     - port to port, ``maint_pipe_flush_active`` to ``pipe_trk_upd_plan_p4``
+     - 758.7 (``p5_valid_q`` to the SF macro enables)
+     - 103,840
+     - 7,475
+     - 192
+   * - nb_issue_arb
+     - -277.8
+     - port to port, ``trk_arb_core_busy`` to ``arb_trk_alloc_rec_p0``
+     - 572.7 (``trk_arb_core_busy`` to ``bq_credit_q``)
+     - 16,155
+     - 44
+     - 0
+
+No register-to-register path of the tag pipeline fails. Its P3 and P4 logic
+(tag compare, both SRRIP choices, the SF victim and its LLC copy, the
+decision table and the occupancy event of ``nb_part``) ends with more than
+950 ps to spare, and the worst register endpoints are the macro enables and
+addresses of the tag and SF RAMs. These nets are unbuffered before placement
+(48 macro pins per bank), so the 758.7 ps is pessimistic. The 192 macros are
+48 per bank (14 fakeram7_256x256 and 34 fakeram7_256x32).
+
+All 256 failing endpoints of the arbiter are output ports. Its flops are only
+the round-robin pointers, the maintenance share counter and the bank
+credits, and all of them meet timing from any input. The failing paths run
+from ``trk_arb_core_busy`` through the count of idle cores, the MSHR
+reservation test, the core round robin and the request mux to
+``arb_trk_alloc_rec_p0`` and ``arb_pipe_op_p0`` (1,418 ps of logic). In the
+slice ``trk_arb_core_busy`` is a flop of ``nb_trk_alloc``, and the record
+goes into the tracker record flops through one enable mux, so the whole path
+takes about 1.7 ns.
+
+The P0 path of review row R10 crosses three units. We added the shares from
+the two runs above:
+
+==============================================================  =========
+Share of the P0 path                                            ps
+==============================================================  =========
+``pipe_arb_port_busy`` from the P5 flops (one gate)             about 100
+arbiter, ``pipe_arb_port_busy`` to ``arb_pipe_op_p0``           1,361
+tag pipeline, ``arb_pipe_op_p0`` to the macro pins with setup   909
+==============================================================  =========
+
+That is about 2.4 ns against the 2.94 ns left after the clock uncertainty,
+before wires. It is a sum of unit figures, not a timed path, and only
+``make synth`` times it whole. The P1 round trip is short on the pipe side
+(109 ps from ``trk_pipe_cam_hit_p1`` to ``pipe_all_p1_result``, 350 ps to the
+P2 enables). Its tracker side (the CAM compare, the chain tail and the
+retirement pick that ``p1_match`` gates) was not timed, because the unit run
+of ``nb_trackers`` had not finished its technology mapping after an hour on
+the loaded machine. The data bank was not run for the same reason.
+
+The runs of older RTL, made before the ingress and data bank changes above
+and before the virtual I/O clock, are kept here for the cell counts of the
+units that were not run again. They are the best figures we have of where the
+cells go, not a sign-off.
+
+.. list-table:: Older RTL and constraints
    :header-rows: 1
 
    * - Unit
@@ -259,12 +344,6 @@ port that faces another unit of the slice.
      - 229,707
      - 23,716
      - 0
-   * - nb_tag_pipe
-     - defaults
-     - 758.8
-     - 89,586
-     - 6,257
-     - 192
    * - nb_tag_pipe
      - LLC_SETS 256
      - 959.1
@@ -301,12 +380,6 @@ port that faces another unit of the slice.
      - 30,362
      - 2,915
      - 16
-   * - nb_issue_arb
-     - defaults
-     - -252.2
-     - 16,279
-     - 39
-     - 0
    * - nb_regs
      - defaults
      - 614.3
@@ -314,17 +387,18 @@ port that faces another unit of the slice.
      - 1,062
      - 0
 
-The arbiter's failing path runs from ``trk_arb_core_busy`` through 30 levels
-of logic to ``arb_pipe_op_p0`` (1,392 ps from port to port). It fails only
-because both ends are charged 900 ps here. In the slice that path starts at a
-tracker flop and ends at the tag RAM address, so it must fit about 2.8 ns
-with wires. No unit infers a latch, and no unit but the ingress infers a
-memory over 4,096 bits.
+No unit infers a latch, and no unit but the ingress of the older runs infers
+a memory over 4,096 bits.
 
 Not run
 =======
 
-* ``make synth`` to its end, at either size, for the reason given above.
+* ``make synth`` to its end, at either size, for the reason given above. The
+  hierarchical setting is not yet in ``syn/config.mk``, because no run with
+  it has finished.
+* Out-of-context runs of ``nb_trackers`` and ``nb_data_bank`` on the current
+  RTL. The tracker run was still in technology mapping after an hour, and
+  the data bank run was not started.
 * A layout of the whole 256 KiB slice. At about 408,000 cells in the last
   diagnostic run the slice is ten times the 40,000 cells past which the layout
   may go unit by unit, so ``make pnr`` is not the way to lay it out on these

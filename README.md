@@ -116,12 +116,15 @@ made.
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
+| Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
+| P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
 
-All simulation figures are at `LLC_SETS=256` in Verilator. No timing, area
-or layout figure of the current RTL exists: `make synth` of the full-size
-slice did not finish within the time it was given (it was still in
-technology mapping), and `make pnr` was not run. doc/physical.rst gives the
-state of both and the figures of older diagnostic runs.
+All simulation figures are at `LLC_SETS=256` in Verilator. The unit
+synthesis figures are at full size with the file lists given in
+doc/physical.rst. No timing, area or layout figure of the whole slice
+exists: `make synth` did not finish at either size within the time it was
+given (both hierarchical runs were still in technology mapping), and
+`make pnr` was not run.
 
 The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py`. Sixteen
 were killed by their unit tests (M16 to M18 by hand on binaries built after
@@ -142,8 +145,8 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | top_r12_tag_ue_occupancy | the order of the recount and the reclaim decisions within one walk is not settled in the specification; the test and the RTL read it differently (see the known-issues file) |
 | End-of-test flush | six tests skip the final flush comparison (`+no_final_flush` in `top_tests.txt`): top_r8_poison_wb, top_tag_sf_ue_poison, top_scrub_smoke, top_scrub_errors and top_uc5_error_injection inject errors into clean lines, whose poisoned LLC copy a flush drops while memory keeps the good data, and the scoreboard does not model that drop; top_policy_exact checks every snoop against its one-request model, which has no flush |
 | Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
-| Timing | no `make synth` run of the current RTL has finished, so no path is known to pass or fail 3.0 ns. The last diagnostic run (memory limit raised, older RTL) failed only in the data banks at full size (WNS -2,553.8 ps), which the staged data RAM addresses; whether it does is not measured |
-| Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
+| Timing | no `make synth` run of the current RTL has finished, so no path of the whole slice is known to pass or fail 3.0 ns. Out of context, no register-to-register path of the tag pipeline or the P0 arbiter fails (`make -C syn unit`). The P0 path that crosses the trackers, the arbiter and the tag RAM address adds up to about 2.4 ns from the unit figures, which is an estimate and not a timed path. The trackers and the data bank were not timed on the current RTL |
+| Cells at 256 KiB | no 256-set synthesis has finished, so the cell count of the current slice against the 40,000 cells of the layout plan is not measured. The last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. The tag pipeline alone is 103,840 cells at full size (`make -C syn unit UNIT=nb_tag_pipe`), and older runs put about 230,000 in the trackers (doc/physical.rst). No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
 | Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
 | Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
