@@ -133,8 +133,9 @@ A failing test stays in ``make test`` and is listed in
        finished, so P0 and P1 are not timed whole. Out of context
        (``make -C syn unit``) the arbiter takes 1,361 ps and the tag
        pipeline 909 ps of the P0 path, about 2.4 ns with the port-busy gate,
-       and no register path of either unit fails. The tracker side of P1
-       was not timed. ``top_hit_latency`` (passes, 11 cycles since the data
+       and no register path of either unit fails. On the tracker side of
+       P1 the CAM takes about 650 ps to the chain tail, and no register path
+       of the trackers fails. ``top_hit_latency`` (passes, 11 cycles since the data
        RAM was staged).
    * - R11
      - On a store-miss stream each fill brings a dirty eviction. With WBBs

@@ -252,6 +252,8 @@ which are the packages it imports and the files of its instances.
         rtl/nb_tag_lookup.sv rtl/nb_part.sv rtl/nb_decide.sv rtl/nb_tag_pipe.sv"
    make -C syn unit UNIT=nb_issue_arb UNIT_FILES="rtl/nb_pkg.sv \
         rtl/nb_io_pkg.sv rtl/nb_maint_pkg.sv rtl/nb_issue_arb.sv"
+   make -C syn unit UNIT=nb_trackers UNIT_FILES="rtl/nb_pkg.sv \
+        rtl/nb_io_pkg.sv $(cat rtl/trk.f)"
 
 A unit run charges 900 ps to the far side of every port, on inputs and
 outputs alike. A path from an input port to an output port therefore gets
@@ -285,6 +287,14 @@ they are in the slice, without wires.
      - 16,155
      - 44
      - 0
+   * - nb_trackers
+     - 279.7
+     - port to port, ``pipe_trk_cam_line_p1`` to ``trk_io_retire``
+     - 493.1 (``pipe_trk_cam_line_p1`` to ``u_table.waiting``), 1,307.0
+       between registers
+     - 249,854
+     - 24,132
+     - 0
 
 No register-to-register path of the tag pipeline fails. Its P3 and P4 logic
 (tag compare, both SRRIP choices, the SF victim and its LLC copy, the
@@ -317,12 +327,22 @@ tag pipeline, ``arb_pipe_op_p0`` to the macro pins with setup   909
 
 That is about 2.4 ns against the 2.94 ns left after the clock uncertainty,
 before wires. It is a sum of unit figures, not a timed path, and only
-``make synth`` times it whole. The P1 round trip is short on the pipe side
-(109 ps from ``trk_pipe_cam_hit_p1`` to ``pipe_all_p1_result``, 350 ps to the
-P2 enables). Its tracker side (the CAM compare, the chain tail and the
-retirement pick that ``p1_match`` gates) was not timed, because the unit run
-of ``nb_trackers`` had not finished its technology mapping after an hour on
-the loaded machine. The data bank was not run for the same reason.
+``make synth`` times it whole.
+
+No register-to-register path of the trackers fails either. The worst one
+runs from the snoop engine's busy bits to the snoop-wait flops of the table
+with 1,307.0 ps to spare, and the worst figures of that run are port
+paths.
+
+The P1 round trip starts at ``p1_op_q`` in the tag pipeline, which drives
+``pipe_trk_cam_line_p1`` directly. The trackers take about 650 ps from there
+to the chain tail (``trk_pipe_cam_tail_p1``), and the pipe adds 109 ps to
+``pipe_all_p1_result`` and 350 ps to its P2 enables. Inside the trackers the
+same CAM result also gates the retirement pick (``retire_cand`` leaves out the
+trackers whose line P1 is looking up), and that path reaches the tracker table
+flops with 493.1 ps to spare after a 900 ps input budget that in the slice
+is only a clock-to-Q. The data bank was not run, because the tracker run
+alone took more than an hour to map on the loaded machine.
 
 The runs of older RTL, made before the ingress and data bank changes above
 and before the virtual I/O clock, are kept here for the cell counts of the
@@ -338,12 +358,6 @@ cells go, not a sign-off.
      - Cells
      - Flops
      - Macros
-   * - nb_trackers
-     - defaults
-     - 285.0
-     - 229,707
-     - 23,716
-     - 0
    * - nb_tag_pipe
      - LLC_SETS 256
      - 959.1
@@ -396,9 +410,7 @@ Not run
 * ``make synth`` to its end, at either size, for the reason given above. The
   hierarchical setting is not yet in ``syn/config.mk``, because no run with
   it has finished.
-* Out-of-context runs of ``nb_trackers`` and ``nb_data_bank`` on the current
-  RTL. The tracker run was still in technology mapping after an hour, and
-  the data bank run was not started.
+* An out-of-context run of ``nb_data_bank`` on the current RTL.
 * A layout of the whole 256 KiB slice. At about 408,000 cells in the last
   diagnostic run the slice is ten times the 40,000 cells past which the layout
   may go unit by unit, so ``make pnr`` is not the way to lay it out on these
