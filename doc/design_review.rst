@@ -129,8 +129,10 @@ A failing test stays in ``make test`` and is listed in
      - Arbitration uses registered readiness. The CAM, the set-conflict check
        and the link move to the next stage beside the SRAM read. A conflict
        squashes the slot.
-     - ``make synth`` timing report: no run of the current RTL has
-       finished, so P0 and P1 are not timed whole. Out of context
+     - ``make -C syn synth SYNTH_SETS=256``: the only failing endpoints are
+       the 504 bits of ``sf_line_q`` in the maintenance engine, which the
+       reset reaches, so P0 and P1 meet 3.0 ns at 256 sets before placement.
+       The full-size ``make synth`` has not finished. Out of context
        (``make -C syn unit``) the arbiter takes 1,361 ps and the tag
        pipeline 909 ps of the P0 path, about 2.4 ns with the port-busy gate,
        and no register path of either unit fails. On the tracker side of
@@ -191,11 +193,10 @@ A failing test stays in ``make test`` and is listed in
      - Minor
      - Three 1R1W arrays (MSHRs, and the WBBs split in two), each four
        macros wide.
-     - ``make synth`` macro count: no run of the current RTL has finished,
-       at either size. The tiling gives four 128x64 register files for the
-       MSHR array and six 32x46 register files for each WBB array (no 32-row
-       64-bit macro exists), 16 in all, as diagnostic runs of older RTL
-       counted.
+     - ``make -C syn synth SYNTH_SETS=256`` macro count: 16 in
+       ``u_line_buf`` (four 128x64 register files for the MSHR array and six
+       32x46 register files for each WBB array, as no 32-row 64-bit macro
+       exists). The full-size ``make synth`` has not finished.
    * - R18
      - A plain interleave hash on address bits [8:6] would give each slice
        one bank and an eighth of its sets.

@@ -196,17 +196,53 @@ Target             Outcome
 ``make synth``     not finished. The flat run of earlier RTL sat in ABC
                    technology mapping for hours. With
                    ``SYNTH_HIERARCHICAL=1`` ABC maps every kept module on its
-                   own, and a full-size run of the current RTL started that
-                   way was still mapping modules (about 80 done, the trackers not
-                   yet reached) after two hours and a quarter, with a load
-                   average near 35 on eight cores. No timing report of the
-                   full-size slice exists.
-256 KiB synthesis  not finished (``make -C syn synth SYNTH_SETS=256`` with
-                   ``SYNTH_HIERARCHICAL=1``). The run had mapped the trackers
-                   and was in the last tracker submodules at the same time,
-                   so no cell count of the slice exists either.
+                   own. The full-size run of the current RTL started that way
+                   had passed the trackers and was mapping their submodules
+                   after two and a half hours, with a load average near 35 on
+                   eight cores. No timing report of the full-size slice
+                   exists.
+256 KiB synthesis  finished (``make -C syn synth SYNTH_SETS=256`` with
+                   ``SYNTH_HIERARCHICAL=1``, about two and a half hours on
+                   the loaded machine). See below.
 ``make pnr``       not run (see below).
 =================  ==========================================================
+
+The 256 KiB slice
+-----------------
+
+The 256-set run has 682,456 cells, 80,527 flops and 165 macros, 17 times the
+40,000 cells past which the layout plan lets the layout go unit by unit. At
+the WC corner before placement it fails 504 setup endpoints with a worst
+slack of -185,631.6 ps. The report lists 200 of them, and all are flops of
+``sf_line_q`` in ``u_maint``, which has exactly 504 bits. That register sits
+in an asynchronous-reset block without a reset value, so synthesis holds it
+while reset is asserted and the synchronized reset (fanout about 80,000,
+unbuffered before placement) reaches its data pins. The fix belongs in
+``rtl/nb_maint.sv``, whose owner has it as a request. Port paths have
+252.2 ps to spare. Hold before CTS is +0.6 ps at WC and -22.9 ps at BC.
+
+================  =========  ========  ======
+Unit              Cells      Flops     Macros
+================  =========  ========  ======
+u_trk             270,367    24,535    0
+u_tag_pipe        83,488     8,114     72
+u_data_array      64,026     9,136     64
+u_modify          45,210     6,033     0
+u_mem_port        42,997     7,119     0
+u_egress          40,488     8,275     0
+u_line_buf        34,224     2,915     16
+u_ingress         29,601     6,464     0
+u_io              24,730     3,604     13
+u_arb             16,201     40        0
+u_learn           10,981     1,484     0
+u_regs            9,903      1,096     0
+u_maint           5,255      969       0
+u_learn_regs      4,603      711       0
+top and others    382        32        0
+================  =========  ========  ======
+
+The line buffers hold the 16 register-file macros of review row R17. The
+I/O port adds 13 macros to the 152 counted earlier.
 
 RTL changes for synthesis
 -------------------------
@@ -407,9 +443,7 @@ a memory over 4,096 bits.
 Not run
 =======
 
-* ``make synth`` to its end, at either size, for the reason given above. The
-  hierarchical setting is not yet in ``syn/config.mk``, because no run with
-  it has finished.
+* ``make synth`` at full size to its end, for the reason given above.
 * An out-of-context run of ``nb_data_bank`` on the current RTL.
 * A layout of the whole 256 KiB slice. At about 408,000 cells in the last
   diagnostic run the slice is ten times the 40,000 cells past which the layout

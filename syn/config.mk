@@ -30,6 +30,8 @@ export SDC_FILE        = $(NB_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
+# ABC maps each kept module on its own, because flat ABC on the whole slice ran for hours
+export SYNTH_HIERARCHICAL ?= 1
 
 # Macros
 # Every macro that nb_ram_sp and nb_ram_1r1w can tile with is listed, so a

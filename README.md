@@ -116,16 +116,18 @@ made.
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
+| Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 682,456 cells (trackers 270,367, tag pipeline 83,488, data array 64,026), 80,527 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
+| Setup at WC before placement, 256 KiB slice | no negative slack | -185,631.6 ps on 504 endpoints, all in `sf_line_q` of the maintenance engine (reset reaches its data pins), port paths +252.2 ps | `make -C syn synth SYNTH_SETS=256` |
 | Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
 
 All simulation figures are at `LLC_SETS=256` in Verilator. The unit
 synthesis figures are at full size with the file lists given in
-doc/physical.rst. No timing, area or layout figure of the whole slice
-exists: `make synth` did not finish at either size within the time it was
-given (both hierarchical runs were still in technology mapping), and
-`make pnr` was not run.
+doc/physical.rst. The 256 KiB slice was synthesized with the hierarchical
+setting now in `syn/config.mk`. The full-size `make synth` did not finish
+within the time it was given (still in technology mapping), so no full-size
+timing or area figure exists, and `make pnr` was not run.
 
 The 20 rows of `dv/mutants/table.tsv` ran with `dv/mutants/run.py`. Sixteen
 were killed by their unit tests (M16 to M18 by hand on binaries built after
@@ -146,8 +148,8 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | top_r12_tag_ue_occupancy | the order of the recount and the reclaim decisions within one walk is not settled in the specification; the test and the RTL read it differently (see the known-issues file) |
 | End-of-test flush | six tests skip the final flush comparison (`+no_final_flush` in `top_tests.txt`): top_r8_poison_wb, top_tag_sf_ue_poison, top_scrub_smoke, top_scrub_errors and top_uc5_error_injection inject errors into clean lines, whose poisoned LLC copy a flush drops while memory keeps the good data, and the scoreboard does not model that drop; top_policy_exact checks every snoop against its one-request model, which has no flush |
 | Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
-| Timing | no `make synth` run of the current RTL has finished, so no path of the whole slice is known to pass or fail 3.0 ns. Out of context, no register-to-register path of the tag pipeline, the P0 arbiter or the trackers fails (`make -C syn unit`). The P0 path that crosses the trackers, the arbiter and the tag RAM address adds up to about 2.4 ns from the unit figures, which is an estimate and not a timed path. The data bank was not timed on the current RTL |
-| Cells at 256 KiB | no 256-set synthesis has finished, so the cell count of the current slice against the 40,000 cells of the layout plan is not measured. The last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. The tag pipeline alone is 103,840 cells at full size (`make -C syn unit UNIT=nb_tag_pipe`), and the trackers 249,854 (`make -C syn unit UNIT=nb_trackers`). No reduction has been made |
+| Timing | the full-size `make synth` has not finished. At 256 sets the slice fails setup on the 504 bits of `sf_line_q` in `rtl/nb_maint.sv` (-185,631.6 ps before placement), because that register has no reset value in an asynchronous-reset block and the synchronized reset reaches its data pins; the fix is requested from the owner of that file. Out of context, no register-to-register path of the tag pipeline, the P0 arbiter or the trackers fails (`make -C syn unit`). The data bank was not timed on its own |
+| Cells at 256 KiB | the 256-set slice has 682,456 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,367 of them. No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
 | Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
 | Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
