@@ -65,6 +65,9 @@ Setting                            Purpose
 ``SYNTH_HDL_FRONTEND = slang``     SystemVerilog front end
 ``SYNTH_ARGS = -noabc``            the flow maps with its own ABC script later
 ``ADDER_MAP_FILE`` (empty)         adders are left to ABC
+``SYNTH_HIERARCHICAL = 1``         ABC maps each kept module on its own,
+                                   since a flat run of the slice stayed in
+                                   ABC for hours
 ``ADDITIONAL_LEFS``, ``_LIBS``     every fakeram and fakeregfile macro the
                                    wrappers can tile with
 ``CORNER = WC``                    synthesis maps against the slow libraries
