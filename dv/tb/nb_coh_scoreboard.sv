@@ -60,6 +60,12 @@ module nb_coh_scoreboard
   io_write_t    io_writes             [nb_line_addr_t] [$];
   int           io_write_next;
 
+  // Beats poisoned only in clean copies (a backdoor error in a clean LLC way,
+  // a damaged-mark or AXI read error on a fill). Memory still holds the good
+  // data, so a flush that drops those copies leaves the line unpoisoned.
+  logic         [1:0] clean_poison            [nb_line_addr_t];
+  nb_line_addr_t      flush_drops             [$];
+
   // Notifications from the L2 models are queued and handled in one place, in
   // the time step they were made, so that each call site stays small.
   typedef enum int {
@@ -109,6 +115,8 @@ module nb_coh_scoreboard
     holders.delete();
     atomics.delete();
     io_writes.delete();
+    clean_poison.delete();
+    flush_drops.delete();
   endfunction
 
   function automatic void sb_set_poison_allowed(input bit on);
@@ -152,6 +160,8 @@ module nb_coh_scoreboard
     entry.poison = poison;
     golden[line] = entry;
     note_version(line);
+    // A written line is dirty somewhere, so all of its poison reaches memory
+    clean_poison.delete(line);
     foreach (atomics[i]) begin
       if (atomics[i].line == line) atomics[i].seen.push_back(atomic_word(atomics[i], data));
     end
@@ -166,6 +176,78 @@ module nb_coh_scoreboard
   function automatic void sb_forget_line(input nb_line_addr_t line);
     drain();
     golden.delete(line);
+    clean_poison.delete(line);
+  endfunction
+
+  function automatic logic [1:0] clean_poison_of(input nb_line_addr_t line);
+    return clean_poison.exists(line) ? clean_poison[line] : 2'b00;
+  endfunction
+
+  // What memory must hold once every copy is flushed: the dirty data with its
+  // poison, while beats poisoned only in clean copies fall back to memory's
+  function automatic logic [1:0] flushed_poison(input nb_line_addr_t line);
+    return golden[line].poison & ~clean_poison_of(line);
+  endfunction
+
+  function automatic bit modified_holder(input nb_line_addr_t line, output int core);
+    core_states_t s = states_of(line);
+    foreach (s[i]) begin
+      if (s[i] == NB_MESI_M) begin
+        core = i;
+        return 1'b1;
+      end
+    end
+    core = -1;
+    return 1'b0;
+  endfunction
+
+  // A test that corrupts data by backdoor, or makes memory answer with an
+  // error, names the beats here. The poison reaches memory only when it sits
+  // in a dirty LLC copy.
+  function automatic void sb_add_poison(input nb_line_addr_t line, input logic [1:0] beats);
+    line_data_t data;
+    logic [1:0] poison;
+    logic [1:0] had;
+    logic [1:0] clean_before;
+    bit         dirty;
+    int         core;
+    drain();
+`ifndef NB_SLICE_BACKDOOR
+    sb_error(at(0, line), "poison model needs the slice arrays: build with +define+NB_SLICE_BACKDOOR");
+`endif
+    if (!known(line)) begin
+      sb_error(at(0, line), "poison added to a line the scoreboard does not know");
+      return;
+    end
+    if (modified_holder(line, core)) begin
+      sb_error(at(core, line), "poison added while a core holds the line in M is not modelled");
+      return;
+    end
+    had          = golden[line].poison;
+    clean_before = clean_poison_of(line);
+    dirty        = llc_dirty_copy(line, data, poison);
+    set_golden(line, golden[line].data, had | beats);
+    if (!dirty) clean_poison[line] = clean_before | (beats & ~had);
+  endfunction
+
+  // A tag double-bit error loses the LLC way and its data. Call it before the
+  // tag is corrupted. A dirty copy was the only newer value, so the line falls
+  // back to what memory holds, and the function returns 1.
+  function automatic bit sb_llc_copy_lost(input nb_line_addr_t line);
+    line_data_t data;
+    logic [1:0] poison;
+    drain();
+`ifndef NB_SLICE_BACKDOOR
+    sb_error(at(0, line), "tag error model needs the slice arrays: build with +define+NB_SLICE_BACKDOOR");
+`endif
+    if (!known(line) || !llc_dirty_copy(line, data, poison)) return 1'b0;
+    if (holders.exists(line)) begin
+      sb_error(at(0, line), "dirty LLC copy lost while L2s hold the line is not modelled");
+      return 1'b0;
+    end
+    `NB_SB_MEM.mem_read_line(line, data, poison);
+    set_golden(line, data, poison);
+    return 1'b1;
   endfunction
 
   function automatic bit sb_golden_line(input nb_line_addr_t line, output line_data_t data,
@@ -268,6 +350,9 @@ module nb_coh_scoreboard
       if (poison && !golden[a.line].poison[a.addr[5]] && !poison_allowed) begin
         sb_error(at(core, a.line), "atomic result poisoned");
       end
+      if (poison) golden[a.line].poison[a.addr[5]] = 1'b1;
+      // The line is placed as read, dirty, so its poison goes to memory
+      clean_poison.delete(a.line);
       return;
     end
     if (a.applied) begin
@@ -397,11 +482,12 @@ module nb_coh_scoreboard
   endfunction
 
   function automatic void check_poison(input int core, input nb_line_addr_t line,
-                                       input logic [1:0] poison);
+                                       input logic [1:0] poison, input bit dirty_fill);
     for (int b = 0; b < 2; b++) begin
       if (poison[b] && !golden[line].poison[b]) begin
         if (!poison_allowed) sb_error(at(core, line), $sformatf("beat %0d arrived poisoned", b));
         golden[line].poison[b] = 1'b1;
+        if (!dirty_fill) clean_poison[line] = clean_poison_of(line) | (2'b01 << b);
       end else if (!poison[b] && golden[line].poison[b]) begin
         sb_error(at(core, line), $sformatf("beat %0d lost its poison", b));
       end
@@ -466,7 +552,7 @@ module nb_coh_scoreboard
       note_version(line);
       return;
     end
-    check_poison(core, line, poison);
+    check_poison(core, line, poison, state == NB_MESI_M);
     if (!masked_equal(
             golden[line].data, golden[line].poison, data
         ) && !match_pending(
@@ -657,38 +743,92 @@ module nb_coh_scoreboard
     return 1'b0;
   endfunction
 
+  // Whether the LLC holds the line in any valid way
+  function automatic bit llc_holds(input nb_line_addr_t line);
+`ifdef NB_SLICE_BACKDOOR
+    int           bank = int'(line[NB_BANK_W-1:0]);
+    int           row = int'(nb_llc_set_of(line, LLC_SETS) >> NB_BANK_W);
+    logic [834:0] image = 835'(u_ref.backdoor_llc(bank, row));
+    for (int w = 0; w < NB_LLC_WAYS; w++) begin
+      nb_llc_entry_t e = image[52*w+:NB_LLC_ENTRY_W];
+      if (e.valid && e.tag == nb_llc_tag_of(line)) return 1'b1;
+    end
+    return 1'b0;
+`else
+    sb_error(at(0, line), "LLC lookup needs the slice arrays: build with +define+NB_SLICE_BACKDOOR");
+    return 1'b0;
+`endif
+  endfunction
+
+  // Called with traffic stopped, just before a final flush. Records every
+  // line whose poison sits only in clean copies that are still cached. The
+  // memory check after the flush requires each of them dropped, with memory
+  // unpoisoned. Returns how many there are.
+  function automatic int sb_note_flush_drops();
+    drain();
+    flush_drops.delete();
+    foreach (clean_poison[line]) begin
+      if (clean_poison[line] != 2'b00 && (holders.exists(line) || llc_holds(line)))
+        flush_drops.push_back(line);
+    end
+    return flush_drops.size();
+  endfunction
+
   // After every L2 has flushed, memory, or a dirty LLC copy where the slice
-  // kept one, must hold the golden value of every line.
+  // kept one, must hold the golden value of every line. Beats poisoned only
+  // in clean copies are expected unpoisoned in memory.
   function automatic void check_memory_now();
     int unsigned compared = 0;
     int unsigned in_llc = 0;
     int unsigned mismatched = 0;
+    int unsigned dropped = 0;
+    bit          differs [nb_line_addr_t];
     drain();
     foreach (golden[line]) begin
       line_data_t data;
       logic [1:0] poison;
+      logic [1:0] wanted;
       bit from_llc;
       from_llc = llc_dirty_copy(line, data, poison);
       if (from_llc) in_llc++;
       else `NB_SB_MEM.mem_read_line(line, data, poison);
+      wanted = from_llc ? golden[line].poison : flushed_poison(line);
       compared++;
       checks++;
-      if (!masked_equal(
-              golden[line].data, golden[line].poison, data
-          ) || poison != golden[line].poison) begin
+      if (!masked_equal(golden[line].data, wanted, data) || poison != wanted) begin
         mismatched++;
+        differs[line] = 1'b1;
         sb_error($sformatf("scoreboard memory line 0x%011h", line), $sformatf(
                  "%s holds %h (poison %b), expected %h (poison %b)",
                  from_llc ? "dirty LLC copy" : "memory",
                  data,
                  poison,
                  golden[line].data,
-                 golden[line].poison
+                 wanted
                  ));
       end
     end
     $display("[%0t] scoreboard: %0d lines compared (%0d from dirty LLC copies), %0d differ", $time,
              compared, in_llc, mismatched);
+
+    // Poisoned clean copies noted before the flush
+    foreach (flush_drops[i]) begin
+      nb_line_addr_t line = flush_drops[i];
+      checks++;
+      if (holders.exists(line) || llc_holds(line))
+        sb_error($sformatf("scoreboard memory line 0x%011h", line),
+                 "a poisoned clean copy is still cached after the flush");
+      else if (!differs.exists(line)) dropped++;
+    end
+    if (flush_drops.size() != 0) begin
+      $display("[%0t] scoreboard: %0d of %0d lines with poisoned clean copies dropped, memory unpoisoned",
+               $time, dropped, flush_drops.size());
+      if (dropped != flush_drops.size())
+        sb_error("scoreboard", $sformatf(
+                 "%0d of %0d poisoned clean copies were not dropped cleanly by the flush",
+                 flush_drops.size() - dropped, flush_drops.size()));
+    end
+    flush_drops.delete();
   endfunction
 
 

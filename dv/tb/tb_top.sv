@@ -1349,13 +1349,11 @@ module tb_top
     u_l2.u_sb.sb_set_poison_allowed(on);
   endfunction
 
+  // The scoreboard decides from the LLC copy whether the poison will reach
+  // memory: a dirty copy takes it there, a clean one is dropped by a flush
   function automatic void scoreboard_add_poison(input nb_addr_t address,
                                                 input logic [NB_BEATS-1:0] beats);
-    logic [NB_BEATS*NB_DATA_W-1:0] data;
-    logic [NB_BEATS-1:0] poison;
-    if (!u_l2.u_sb.sb_golden_line(line_of(address), data, poison))
-      tb_fail($sformatf("scoreboard has no record of %h", address));
-    u_l2.u_sb.sb_set_golden_line(line_of(address), data, poison | beats);
+    u_l2.u_sb.sb_add_poison(line_of(address), beats);
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -7,6 +7,7 @@
 `include "top_r2_sf_victim_busy.svh"
 `include "top_r3_llc_victim_busy.svh"
 `include "top_r4_forward_wake.svh"
+`include "error_helpers.svh"
 `include "top_r8_poison_wb.svh"
 `include "top_r15_reset_axi_busy.svh"
 `include "top_fwd_pin_wbb.svh"

@@ -2,18 +2,6 @@
 // read error travels from L2 to the LLC and to memory per beat and is seen
 // at every later read, while the clean beat stays usable.
 
-task automatic expect_poison(input int core, input nb_addr_t address, input bit poisoned,
-                             input string what);
-  logic [63:0] value;
-  logic poison;
-  l2_load(core, address, value, poison);
-  if (poison !== poisoned)
-    tb_fail(
-        $sformatf(
-        "%s: core %0d read %h with poison %0d, expected %0d", what, core, address, poison, poisoned
-        ));
-endtask
-
 // Carry a line whose beat 0 is poisoned through a store to beat 1, a dirty
 // WriteBack, an LLC hit, a flush to memory and a read from memory
 task automatic poison_journey(input nb_addr_t line_address, input int first_core,
@@ -88,6 +76,10 @@ task automatic top_r8_poison_wb();
   tb_check(count == 2, $sformatf("NB_ERR_AXI_READ %0d after one failed burst", count));
   reg_read(NB_IRQ_STATUS, irq);
   tb_check(irq[IRQ_AXI_READ], "no AXI_READ interrupt status");
+
+  // Core 8 keeps its poisoned copy of the AXI line, which is clean, so the
+  // final flush drops it and memory keeps the good data
+  report_error_events(3);
 endtask
 
 `NB_TOP_TEST(top_r8_poison_wb)

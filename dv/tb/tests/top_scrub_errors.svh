@@ -1,8 +1,9 @@
 // The patrol scrubber finds a single-bit and a double-bit data error and a
-// single-bit tag error in resident lines. The single-bit errors are
-// corrected in the arrays and counted once, the double-bit error is
-// rewritten with the poison pattern and counted once however many passes
-// follow, and a later read returns the corrected data and the poison.
+// single-bit tag error in resident lines, one at a time, and the first-error
+// record names each. The single-bit errors are corrected in the arrays and
+// counted once, the double-bit error is rewritten with the poison pattern and
+// counted once however many passes follow, and a later read returns the
+// corrected data and the poison.
 
 function automatic bit data_word_clean(input nb_addr_t address);
   data_row_t row;
@@ -28,12 +29,33 @@ function automatic bit data_word_poison(input nb_addr_t address);
   return (u_l2.u_ref.hsiao(8, 64, row[64*word+:64]) ^ row[256+8*word+:8]) == 8'h7F;
 endfunction
 
+// Scrubs at the shortest interval until a counter reaches one. The scrubber
+// is stopped before each injection, because a scrub pass that reads a tag
+// row before the backdoor write and writes it back after would undo it.
+task automatic scrub_until_counted(input logic [NB_APB_ADDR_W-1:0] counter, input string what);
+  logic [31:0] count;
+  int polls;
+  reg_write(NB_SCRUB_CTRL_REG, 32'h0010_0001);
+  polls = 0;
+  do begin
+    wait_cycles(500);
+    reg_read(counter, count);
+    polls++;
+    if (polls > 300) tb_fail($sformatf("the scrubber never found the %s", what));
+  end while (count == 0);
+  tb_check(count == 1, $sformatf("%s counted %0d times on its first scrub", what, count));
+endtask
+
+task automatic scrub_stop();
+  reg_write(NB_SCRUB_CTRL_REG, 32'h0010_0000);
+  wait_quiet();
+endtask
+
 task automatic top_scrub_errors();
   nb_addr_t lines[$];
   logic [31:0] count;
-  logic [63:0] value;
-  logic poison;
-  int polls;
+  int way;
+  int injections;
 
   wait_init();
   max_cycles = 2000000;
@@ -45,30 +67,42 @@ task automatic top_scrub_errors();
     evict_wait(1, lines[i]);
   end
   wait_quiet();
+  injections = 0;
 
+  // Single-bit data error
+  clear_first_error();
+  way = llc_way_of(lines[0]);
   flip_data_bit(lines[0] + 16, 9);
+  injections++;
+  scrub_until_counted(NB_ERR_DATA_CE_REG, "single-bit data error");
+  scrub_stop();
+  first_error_expect(ERR_KIND_DATA_CE, lines[0], way, "scrubbed single-bit data error");
+
+  // Double-bit data error
+  clear_first_error();
+  way = llc_way_of(lines[1]);
   inject_data_ue(lines[1] + 40);
   scoreboard_add_poison(lines[1], 2'b10);
-  flip_llc_tag_bits(lines[2], 7, -1);
+  injections++;
+  scrub_until_counted(NB_ERR_DATA_UE, "double-bit data error");
+  scrub_stop();
+  first_error_expect(ERR_KIND_DATA_UE, lines[1], way, "scrubbed double-bit data error");
 
-  // Two scrub passes at the shortest interval. Only valid ways are read, so
-  // a pass over six lines is short, but the walk visits every set.
-  reg_write(NB_SCRUB_CTRL_REG, 32'h0010_0001);
-  polls = 0;
-  do begin
-    wait_cycles(500);
-    reg_read(NB_ERR_DATA_UE, count);
-    polls++;
-    if (polls > 300) tb_fail("the scrubber never found the double-bit error");
-  end while (count == 0);
+  // Single-bit tag error
+  clear_first_error();
+  way = llc_way_of(lines[2]);
+  flip_llc_tag_bits(lines[2], 7, -1);
+  injections++;
+  scrub_until_counted(NB_ERR_TAG_CE_REG, "single-bit tag error");
+  first_error_expect(ERR_KIND_TAG_CE, lines[2], way, "scrubbed single-bit tag error");
+
   // One more full pass, polling so that the watchdog sees the slice alive
   for (int waited = 0; waited < LLC_SETS * NB_LLC_WAYS * 16 + 1000; waited += 1000) begin
     wait_cycles(1000);
     reg_read(NB_ERR_DATA_UE, count);
     tb_check(count == 1, $sformatf("NB_ERR_DATA_UE rose to %0d on a later scrub pass", count));
   end
-  reg_write(NB_SCRUB_CTRL_REG, 32'h0010_0000);
-  wait_quiet();
+  scrub_stop();
 
   reg_read(NB_ERR_DATA_CE_REG, count);
   tb_check(count == 1, $sformatf("NB_ERR_DATA_CE %0d after scrub passes over one error", count));
@@ -80,11 +114,13 @@ task automatic top_scrub_errors();
   tb_check(data_word_poison(lines[1] + 40), "the double-bit error was not rewritten as poison");
 
   load_expect(2, lines[0] + 16, memory_word(lines[0] + 16), "corrected word");
-  l2_load(2, lines[1] + 40, value, poison);
-  tb_check(poison, "the scrubbed double-bit error reads without poison");
+  expect_poison(2, lines[1] + 40, 1'b1, "the scrubbed double-bit error");
   load_expect(2, lines[2], memory_word(lines[2]), "line with a corrected tag");
   reg_read(NB_ERR_DATA_UE, count);
   tb_check(count == 1, $sformatf("NB_ERR_DATA_UE %0d after a read of the poisoned word", count));
+
+  report_error_events(injections);
+  first_error_verdict();
 endtask
 
 `NB_TOP_TEST(top_scrub_errors)

@@ -67,7 +67,7 @@ task automatic top_scrub_smoke();
   expect_poison(8, broken, 1'b1, "scrubbed double-bit error");
   reg_read(NB_ERR_DATA_UE, value);
   tb_check(value == 1, $sformatf("NB_ERR_DATA_UE %0d after reading the poisoned line", value));
-  wait_quiet();
+  report_error_events(2);
 endtask
 
 `NB_TOP_TEST(top_scrub_smoke)

@@ -1,8 +1,10 @@
 // A double-bit error in an LLC tag way and in an SF way: the way is
 // invalidated, the row gets a damaged mark, later reads in the set that take
 // their data from memory come back poisoned, the error is counted and
-// interrupts, and after the marks are cleared reads are clean again. The
-// poison checks are this test's own, so the scoreboard lets poison through.
+// interrupts, and after the marks are cleared reads are clean again. A tag
+// error in a dirty way loses the newer data, so memory keeps the old value
+// through the final flush. The poison checks are this test's own, so the
+// scoreboard lets poison through.
 
 task automatic clear_damage();
   logic [31:0] status;
@@ -41,6 +43,11 @@ task automatic top_tag_sf_ue_poison();
   logic [31:0] register_value;
   int set;
   int sf_set;
+  bit was_dirty;
+  logic [63:0] old_value;
+  logic [63:0] stored;
+  llc_row_t row;
+  nb_llc_entry_t entry;
 
   wait_init();
   // Poison is the expected answer here, so the scoreboard must accept it
@@ -57,7 +64,8 @@ task automatic top_tag_sf_ue_poison();
   load_expect(0, lines[0], memory_word(lines[0]), "line before tag error");
   l2_evict(0, lines[0]);
   wait_quiet();
-  inject_llc_tag_ue(lines[0]);
+  inject_tag_ue_lost(lines[0], was_dirty);
+  tb_check(!was_dirty, "setup: the clean line is dirty in the LLC");
   l2_load(1, lines[1], value, poison);
   wait_quiet();
   check_error_count(NB_ERR_TAG_UE, "NB_ERR_TAG_UE");
@@ -96,8 +104,34 @@ task automatic top_tag_sf_ue_poison();
   expect_poison(8, lines[2], 1'b1, "line with no SF entry in the damaged SF set");
   clear_damage();
   expect_poison(9, lines[3], 1'b0, "miss after the marks were cleared");
+
+  // LLC tag, dirty way: core 10's store reaches the LLC by a dirty
+  // WriteBack and nowhere else, then the way's tag takes a double-bit error
+  lines.delete();
+  set = 160;
+  for (int tag = 0; tag < 2; tag++) lines.push_back(llc_line(set, tag, 6));
+  old_value = memory_word(lines[0]);
+  stored = store_value(10, 1, lines[0]);
+  l2_store(10, lines[0], stored);
+  evict_wait(10, lines[0]);
+  wait_quiet();
+  tb_check(llc_way_of(lines[0]) >= 0, "setup: the dirty WriteBack did not allocate");
+  row = llc_row_read(int'(lines[0][7:6]), llc_set_of(lines[0]) >> 2);
+  entry = nb_llc_entry_t'(row[llc_way_of(lines[0])*LLC_WAY_BITS+:NB_LLC_ENTRY_W]);
+  tb_check(entry.dirty, "setup: the written-back line is clean in the LLC");
+  inject_tag_ue_lost(lines[0], was_dirty);
+  tb_check(was_dirty, "the scoreboard did not see the dirty LLC copy");
+  l2_load(11, lines[1], value, poison);
+  wait_quiet();
+  reg_read(NB_ERR_TAG_UE, register_value);
+  tb_check(register_value == 2, $sformatf("NB_ERR_TAG_UE %0d after a second damaged way",
+                                          register_value));
+  expect_poison(12, lines[0], 1'b1, "line whose dirty tag way was lost");
+  tb_check(memory_word(lines[0]) == old_value, "memory holds data from a way lost to a tag error");
+
   reg_write(NB_IRQ_STATUS, 32'h7);
   reg_write(NB_IRQ_ENABLE, 32'h0);
+  report_error_events(3);
   scoreboard_allow_poison(1'b0);
 endtask
 
