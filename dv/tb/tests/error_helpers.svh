@@ -107,6 +107,9 @@ endtask
 
 task automatic report_error_events(input int injections);
   int drops;
+  // The dropped copies are checked by the end-of-test flush comparison
+  if ($test$plusargs("no_final_flush"))
+    tb_fail("this test needs the final flush comparison, so it cannot run with +no_final_flush");
   note_flush_drops(drops);
   $display("error events: %0d injections, %0d poisoned reads, %0d poisoned clean copies for the final flush to drop",
            injections, poisoned_reads, drops);
