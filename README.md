@@ -118,9 +118,13 @@ bursts into line operations under `IO_CAP`, keeps writes of one AWID visible
 in order, serves coherent read-once reads, and answers WRAP, FIXED and
 oversized bursts with SLVERR.
 
-Every top-level test but six (see the known issues) ends with a full flush
+Every top-level test but one (see the known issues) ends with a full flush
 through the registers, after which memory alone must hold the scoreboard's
-value of every line.
+value of every line. In the error tests the scoreboard follows where each
+poisoned beat lives. Poison in a dirty copy must reach memory, and a clean
+poisoned copy must be dropped by the flush, leaving memory with the good
+data. A dirty way lost to a tag double-bit error leaves memory with the
+older value.
 
 `make synth` has not finished a run of the current RTL, and no layout has been
 made.
@@ -191,8 +195,8 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 |---|---|
 | top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
 | top_r12_tag_ue_occupancy | the test's own occupancy and reclaim checks pass, but the end-of-test memory comparison fails on the two clean lines whose tags were damaged, which the scoreboard expects poisoned (see the known-issues file) |
-| End-of-test flush | six tests skip the final flush comparison (`+no_final_flush` in `top_tests.txt`): top_r8_poison_wb, top_tag_sf_ue_poison, top_scrub_smoke, top_scrub_errors and top_uc5_error_injection inject errors into clean lines, whose poisoned LLC copy a flush drops while memory keeps the good data, and the scoreboard does not model that drop; top_policy_exact checks every snoop against its one-request model, which has no flush |
-| Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors |
+| End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush` in `top_tests.txt`), because it checks every snoop against its one-request model, which has no flush |
+| Data error first address | the data array reports the set and way of a data error but not the tag, so `NB_ERR_FIRST_ADDR` holds only the index bits for data errors. top_uc5_error_injection and top_scrub_errors check the full address and are listed as known failures until it is fixed |
 | Timing | the full-size `make synth` has not finished. At 256 sets the slice fails setup on the 504 bits of `sf_line_q` in `rtl/nb_maint.sv` (-185,631.6 ps before placement), because that register has no reset value in an asynchronous-reset block and the synchronized reset reaches its data pins; the fix is requested from the owner of that file. Out of context, no register-to-register path of the tag pipeline, the P0 arbiter or the trackers fails (`make -C syn unit`). The data bank was not timed on its own |
 | Cells at 256 KiB | the 256-set slice has 682,456 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,367 of them. No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
