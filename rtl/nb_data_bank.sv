@@ -59,6 +59,9 @@ module nb_data_bank
 
   localparam int unsigned ROW_USED_W = $clog2(LLC_SETS / NB_BANKS);
 
+  // Row bits below the tag: with them and the bank, the tag rebuilds the line
+  localparam int unsigned ROW_LOW_W = NB_LLC_TAG_LSB - NB_BANK_W;
+
   // Read latency of nb_ram_sp_staged, and how far back a read can still
   // order a repair (its second beat reaches the SECDED stage one cycle after
   // the RAM returns it)
@@ -66,6 +69,7 @@ module nb_data_bank
   localparam int unsigned HISTORY = RAM_LATENCY + 2;
 
   typedef logic [NB_LLC_ROW_W-1:0] nb_bank_row_t;
+  typedef logic [NB_LLC_TAG_W-1:0] nb_bank_tag_t;
 
   typedef struct packed {
     nb_bank_row_t row;
@@ -77,6 +81,7 @@ module nb_data_bank
     logic         report;
     logic         beat;
     nb_bank_loc_t loc;
+    nb_bank_tag_t tag;
     nb_trk_t      trk;
     nb_dat_hdr_t  hdr;
   } nb_bank_beat_t;
@@ -86,6 +91,7 @@ module nb_data_bank
     nb_bank_op_e op;
     nb_bank_row_t row;
     nb_llc_way_t way;
+    nb_bank_tag_t tag;
     nb_trk_t trk;
     nb_dat_hdr_t hdr;
   } nb_bank_entry_t;
@@ -127,6 +133,7 @@ module nb_data_bank
     assign push_entry[i].op = pipe_dat_req_p4[i].op;
     assign push_entry[i].row = pipe_dat_req_p4[i].row;
     assign push_entry[i].way = pipe_dat_req_p4[i].way;
+    assign push_entry[i].tag = pipe_dat_req_p4[i].tag;
     assign push_entry[i].trk = pipe_dat_req_p4[i].trk;
     assign push_entry[i].hdr = pipe_dat_req_p4[i].hdr;
   end
@@ -271,6 +278,7 @@ module nb_data_bank
   // Port sequencer
   nb_scrub_step_e scrub_step_q;
   nb_bank_loc_t   scrub_loc_q;
+  nb_bank_tag_t   scrub_tag_q;
   logic           scrub_report_q;
   logic           second_due_q;
   logic           second_write_q;
@@ -288,6 +296,7 @@ module nb_data_bank
   assign head_beat.report = 1'b1;
   assign head_beat.beat = 1'b0;
   assign head_beat.loc = head_loc;
+  assign head_beat.tag = head.tag;
   assign head_beat.trk = head.trk;
   assign head_beat.hdr = head.hdr;
 
@@ -313,6 +322,7 @@ module nb_data_bank
       read_beat.report = scrub_report_q;
       read_beat.beat = 1'b1;
       read_beat.loc = scrub_loc_q;
+      read_beat.tag = scrub_tag_q;
       unique case (scrub_step_q)
         SCRUB_READ1: begin
           bank_ram_en = 1'b1;
@@ -391,6 +401,8 @@ module nb_data_bank
   always_ff @(posedge clk) begin
     if (start_scrub) begin
       scrub_loc_q <= port_loc;
+      // A repair reports nothing, so the tag it picks up here is unused
+      scrub_tag_q <= head.tag;
       scrub_report_q <= !start_repair;
     end
     if (issue_head) begin
@@ -466,7 +478,9 @@ module nb_data_bank
 
   assign dat_reg_err_valid = result_valid_q && result_beat_q.report && result_error;
   assign dat_reg_err.kind = result_q.de_words != '0 ? NB_ERR_DATA_UE : NB_ERR_DATA_CE;
-  assign dat_reg_err.line = NB_LINE_ADDR_W'({result_beat_q.loc.row, nb_bank_t'(BANK)});
+  assign dat_reg_err.line = {
+    result_beat_q.tag, result_beat_q.loc.row[ROW_LOW_W-1:0], nb_bank_t'(BANK)
+  };
   assign dat_reg_err.bank = nb_bank_t'(BANK);
   assign dat_reg_err.row = NB_SF_ROW_W'(result_beat_q.loc.row);
   assign dat_reg_err.way = result_beat_q.loc.way;

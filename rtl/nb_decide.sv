@@ -714,6 +714,7 @@ module nb_decide
     req_base      = '0;
     req_base.bank = bank;
     req_base.row  = llc_row_index;
+    req_base.tag  = llc_tag;
     req_base.trk  = op.trk;
   end
 
@@ -744,6 +745,7 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_READ_BUF;
       bank_req[0].way = look.llc_vic_way;
+      bank_req[0].tag = vic_entry.tag;
       bank_req[0].trk = op.spare_wbb;
       bank_valid[1]   = 1'b1;
       bank_req[1].op  = NB_BANK_WRITE_BUF;
@@ -756,6 +758,7 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_READ_BUF;
       bank_req[0].way = sw_way;
+      bank_req[0].tag = sw_entry.tag;
       bank_req[0].trk = op.spare_wbb;
     end else if (act && ml_llc_dirty) begin
       bank_valid[0]   = 1'b1;
@@ -765,6 +768,7 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_SCRUB;
       bank_req[0].way = sw_way;
+      bank_req[0].tag = sw_entry.tag;
     end
   end
 

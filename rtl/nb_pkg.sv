@@ -396,11 +396,14 @@ package nb_pkg;
     logic       c4;
   } nb_dat_hdr_t;
 
+  // The tag is that of the line held in the way (or written into it), so a
+  // data error can log the full line address {tag, row[5:0], bank}
   typedef struct packed {
     nb_bank_op_e op;
     nb_bank_t    bank;
     logic [NB_LLC_ROW_W-1:0] row;
     nb_llc_way_t way;
+    logic [NB_LLC_TAG_W-1:0] tag;
     nb_trk_t     trk;
     nb_dat_hdr_t hdr;
   } nb_bank_req_t;

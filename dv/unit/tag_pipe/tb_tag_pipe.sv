@@ -628,6 +628,7 @@ module tb_tag_pipe;
     e.bank0 = '0;
     e.bank0.bank = 2'(bank);
     e.bank0.row = 9'(lset >> 2);
+    e.bank0.tag = ltag(line);
     e.bank0.trk = p.op.trk;
     e.bank1 = e.bank0;
 
@@ -860,6 +861,7 @@ module tb_tag_pipe;
               e.bank_valid = 2'b11;
               e.bank0.op = NB_BANK_READ_BUF;
               e.bank0.way = 4'(vic);
+              e.bank0.tag = llc[vic].tag;
               e.bank0.trk = p.op.spare_wbb;
               e.bank1.op = NB_BANK_WRITE_BUF;
               e.bank1.way = 4'(vic);
