@@ -18,6 +18,7 @@ module nb_data_array_env
 );
 
   localparam int unsigned ROWS = LLC_SETS / NB_BANKS;
+  localparam int unsigned ROW_BITS = $clog2(ROWS);
   localparam int unsigned LINES = ROWS * NB_LLC_WAYS;
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned INJECT_QUIET = 32;
@@ -75,6 +76,7 @@ module nb_data_array_env
   logic        [255:0] model_data   [   NB_BANKS] [LINES] [2];
   logic                model_poison [   NB_BANKS] [LINES] [2];
   logic        [287:0] model_flip   [   NB_BANKS] [LINES] [2];
+  nb_line_addr_t       model_addr   [   NB_BANKS] [LINES];
   int unsigned         line_pending [   NB_BANKS] [LINES];
   longint              line_touch   [   NB_BANKS] [LINES];
 
@@ -83,8 +85,16 @@ module nb_data_array_env
   logic                buffer_poison[NB_TRACKERS] [    2];
   bit                  buffer_busy  [NB_TRACKERS];
 
+  // A request with the line address the test chose for it. The request
+  // carries only the tag, and the address is what an error must report.
+  typedef struct packed {
+    nb_bank_req_t  req;
+    nb_line_addr_t addr;
+  } test_req_t;
+
   typedef struct packed {
     nb_err_kind_e kind;
+    nb_line_addr_t line;
     logic [NB_LLC_ROW_W-1:0] row;
     nb_llc_way_t way;
     logic [2:0] ce_words;
@@ -104,6 +114,9 @@ module nb_data_array_env
   int unsigned seen_wr_done;
   int unsigned seen_ce;
   int unsigned seen_ue;
+  int unsigned addr_checked_ce;
+  int unsigned addr_checked_ue;
+  nb_line_addr_t last_err_line[NB_BANKS];
   int unsigned pushes;
   int unsigned pair_pushes;
   int unsigned injections;
@@ -166,7 +179,8 @@ module nb_data_array_env
 
   // A read or scrub as the model sees it. A line with an error is repaired
   // before anything else touches it, so its contents become what was read.
-  function automatic void model_read(int bank, int unsigned line, bit report, output ref_beat_t result[2]);
+  function automatic void model_read(int bank, int unsigned line, nb_line_addr_t addr, bit report,
+                                     output ref_beat_t result[2]);
     bit any_error = 1'b0;
     for (int beat = 0; beat < 2; beat++) begin
       result[beat] = decode_beat(
@@ -176,6 +190,7 @@ module nb_data_array_env
         if (report) begin
           err_exp_t entry;
           entry.kind = result[beat].ue_words != 0 ? NB_ERR_DATA_UE : NB_ERR_DATA_CE;
+          entry.line = addr;
           entry.row = NB_LLC_ROW_W'(line / NB_LLC_WAYS);
           entry.way = nb_llc_way_t'(line % NB_LLC_WAYS);
           entry.ce_words = 3'(result[beat].ce_words);
@@ -194,15 +209,17 @@ module nb_data_array_env
   endfunction
 
   // Effects of one pushed operation, in queue order
-  function automatic void model_push(nb_bank_req_t req);
+  function automatic void model_push(test_req_t test_req);
+    nb_bank_req_t req;
     int bank;
     int unsigned line;
     ref_beat_t result[2];
+    req  = test_req.req;
     bank = int'(req.bank);
     line = line_index(req);
     unique case (req.op)
       NB_BANK_READ_EGRESS: begin
-        model_read(bank, line, 1'b1, result);
+        model_read(bank, line, test_req.addr, 1'b1, result);
         for (int beat = 0; beat < 2; beat++) begin
           nb_dat_msg_t msg;
           msg.core = req.hdr.core;
@@ -218,7 +235,7 @@ module nb_data_array_env
         end
       end
       NB_BANK_READ_BUF: begin
-        model_read(bank, line, 1'b1, result);
+        model_read(bank, line, test_req.addr, 1'b1, result);
         for (int beat = 0; beat < 2; beat++) begin
           nb_lb_wr_t fill;
           fill.trk = req.trk;
@@ -229,7 +246,7 @@ module nb_data_array_env
         end
       end
       NB_BANK_SCRUB: begin
-        model_read(bank, line, 1'b1, result);
+        model_read(bank, line, test_req.addr, 1'b1, result);
       end
       default: begin
         for (int beat = 0; beat < 2; beat++) begin
@@ -237,6 +254,7 @@ module nb_data_array_env
           model_poison[bank][line][beat] = buffer_poison[req.trk][beat];
           model_flip[bank][line][beat]   = '0;
         end
+        model_addr[bank][line] = test_req.addr;
         expect_wr_done[bank].push_back(req.trk);
         buffer_busy[req.trk] = 1'b1;
       end
@@ -246,13 +264,31 @@ module nb_data_array_env
     credits[bank]--;
   endfunction
 
-  function automatic nb_bank_req_t make_req(nb_bank_op_e op, int bank, int unsigned line, nb_trk_t trk);
+  // A line address that maps to this bank and row, with the given bits above them
+  function automatic nb_line_addr_t place_addr(nb_line_addr_t upper, int bank, int unsigned line);
     /* verilator no_inline_task */
+    nb_line_addr_t addr;
+    addr = upper;
+    addr[NB_BANK_W-1:0] = nb_bank_t'(bank);
+    addr[NB_BANK_W+:ROW_BITS] = ROW_BITS'(line / NB_LLC_WAYS);
+    return addr;
+  endfunction
+
+  function automatic nb_line_addr_t random_line_addr(int bank, int unsigned line);
+    /* verilator no_inline_task */
+    return place_addr(NB_LINE_ADDR_W'({$urandom(), $urandom()}), bank, line);
+  endfunction
+
+  // Reads and scrubs name the line held in the way, and a write brings a new one
+  function automatic test_req_t make_req(nb_bank_op_e op, int bank, int unsigned line, nb_trk_t trk);
+    test_req_t test_req;
     nb_bank_req_t req;
+    test_req.addr = op == NB_BANK_WRITE_BUF ? random_line_addr(bank, line) : model_addr[bank][line];
     req.op = op;
     req.bank = nb_bank_t'(bank);
     req.row = NB_LLC_ROW_W'(line / NB_LLC_WAYS);
     req.way = nb_llc_way_t'(line % NB_LLC_WAYS);
+    req.tag = test_req.addr[NB_LINE_ADDR_W-1:NB_LLC_TAG_LSB];
     req.trk = trk;
     req.hdr.core = nb_core_t'($urandom());
     req.hdr.txn = nb_txn_t'($urandom());
@@ -260,7 +296,8 @@ module nb_data_array_env
     req.hdr.op = nb_dat_op_e'($urandom_range(1));
     req.hdr.state = nb_mesi_e'($urandom_range(3));
     req.hdr.c4 = $urandom_range(1);
-    return req;
+    test_req.req = req;
+    return test_req;
   endfunction
 
   // A write source: a free buffer filled with fresh data
@@ -280,17 +317,17 @@ module nb_data_array_env
   endfunction
 
   // One cycle of the P4 push port
-  task automatic push(nb_bank_req_t first, bit two, nb_bank_req_t second);
+  task automatic push(test_req_t first, bit two, test_req_t second);
     int bank;
-    bank = int'(first.bank);
+    bank = int'(first.req.bank);
     while (credits[bank] < (two ? 2 : 1)) begin
       @(negedge clk);
     end
     pipe_dat_req_valid_p4[0] = 1'b1;
-    pipe_dat_req_p4[0] = first;
+    pipe_dat_req_p4[0] = first.req;
     model_push(first);
     pipe_dat_req_valid_p4[1] = two;
-    pipe_dat_req_p4[1] = second;
+    pipe_dat_req_p4[1] = second.req;
     if (two) begin
       model_push(second);
       pair_pushes++;
@@ -301,7 +338,7 @@ module nb_data_array_env
     pipe_dat_req_valid_p4[1] = 1'b0;
   endtask
 
-  task automatic push_one(nb_bank_req_t req);
+  task automatic push_one(test_req_t req);
     push(req, 1'b0, req);
   endtask
 
@@ -466,7 +503,7 @@ module nb_data_array_env
             expected = expect_err[b].pop_front();
             if (dat_reg_err[b].kind !== expected.kind || dat_reg_err[b].bank !== nb_bank_t'(b) ||
                 dat_reg_err[b].row !== NB_SF_ROW_W'(expected.row) || dat_reg_err[b].way !== expected.way ||
-                dat_reg_err[b].line !== NB_LINE_ADDR_W'({expected.row, nb_bank_t'(b)}) ||
+                dat_reg_err[b].line !== expected.line ||
                 dat_reg_err_ce_words[b] !== expected.ce_words ||
                 dat_reg_err_ue_words[b] !== expected.ue_words) begin
               fail($sformatf(
@@ -477,8 +514,13 @@ module nb_data_array_env
                    dat_reg_err_ue_words[b],
                    expected
                    ));
+            end else if (expected.kind == NB_ERR_DATA_UE) begin
+              addr_checked_ue++;
+            end else begin
+              addr_checked_ce++;
             end
           end
+          last_err_line[b] = dat_reg_err[b].line;
         end
 
         // A buffer read waits with its request unchanged until granted
@@ -565,8 +607,8 @@ module nb_data_array_env
     for (int unsigned step = 0; step < cycles; step++) begin
       int bank;
       int unsigned line;
-      nb_bank_req_t first;
-      nb_bank_req_t second;
+      test_req_t first;
+      test_req_t second;
       int pick;
       int trk;
 
@@ -668,6 +710,16 @@ module nb_data_array_env
     store_line(bank, line);
   endfunction
 
+  // One report since count_before, and it named the line the test drove
+  function automatic void expect_error_at(int bank, int unsigned line, int unsigned count_before,
+                                          int unsigned count_after, string what);
+    if (count_after != count_before + 1) begin
+      fail($sformatf("%s: %0d reports with the driven address, expected 1", what, count_after - count_before));
+    end else if (last_err_line[bank] !== model_addr[bank][line]) begin
+      fail($sformatf("%s: reported line %h, drove %h", what, last_err_line[bank], model_addr[bank][line]));
+    end
+  endfunction
+
   // Directed cases
   task automatic directed();
     int bank;
@@ -675,8 +727,8 @@ module nb_data_array_env
     int trk;
     int unsigned count_before;
     logic [287:0] row;
-    nb_bank_req_t first;
-    nb_bank_req_t second;
+    test_req_t first;
+    test_req_t second;
 
     rd_ready_percent = 100;
     drain_percent = 100;
@@ -782,6 +834,50 @@ module nb_data_array_env
       fail("scrub and read of a double-bit error did not report it exactly once");
     end
 
+    // Full line addresses in error reports: a corrected error on a buffer
+    // read, an uncorrectable one on a hit read, a scrub with another read
+    // queued behind it, and a line that a write has just replaced
+    bank = 2;
+    line = 500;
+    fresh_line(bank, line);
+    model_addr[bank][line] = place_addr('1, bank, line);
+    inject(bank, line, 1, 1'b0);
+    count_before = addr_checked_ce;
+    push_one(make_req(NB_BANK_READ_BUF, bank, line, 7'd5));
+    drain(200);
+    expect_error_at(bank, line, count_before, addr_checked_ce, "corrected error on a buffer read");
+
+    line = 501;
+    fresh_line(bank, line);
+    model_addr[bank][line] = place_addr(NB_LINE_ADDR_W'(42'h2AA_AAAA_AAAA), bank, line);
+    inject(bank, line, 0, 1'b1);
+    count_before = addr_checked_ue;
+    push_one(make_req(NB_BANK_READ_EGRESS, bank, line, '0));
+    drain(200);
+    expect_error_at(bank, line, count_before, addr_checked_ue, "uncorrectable error on a hit read");
+
+    line = 502;
+    fresh_line(bank, line);
+    fresh_line(bank, line + 1);
+    model_addr[bank][line] = place_addr(NB_LINE_ADDR_W'(42'h155_5555_5555), bank, line);
+    model_addr[bank][line+1] = place_addr('0, bank, line + 1);
+    inject(bank, line, 1, 1'b0);
+    count_before = addr_checked_ce;
+    push_one(make_req(NB_BANK_SCRUB, bank, line, '0));
+    push_one(make_req(NB_BANK_READ_EGRESS, bank, line + 1, '0));
+    drain(200);
+    expect_error_at(bank, line, count_before, addr_checked_ce, "corrected error found by a scrub");
+
+    line = 504;
+    trk = pick_write_buffer(0);
+    push_one(make_req(NB_BANK_WRITE_BUF, bank, line, nb_trk_t'(trk)));
+    drain(200);
+    inject(bank, line, 0, 1'b1);
+    count_before = addr_checked_ue;
+    push_one(make_req(NB_BANK_READ_BUF, bank, line, 7'd6));
+    drain(200);
+    expect_error_at(bank, line, count_before, addr_checked_ue, "uncorrectable error after a write");
+
     // Victim read ahead of the write that replaces it, then a read of the
     // new line
     bank = 3;
@@ -843,6 +939,8 @@ module nb_data_array_env
     seen_wr_done = 0;
     seen_ce = 0;
     seen_ue = 0;
+    addr_checked_ce = 0;
+    addr_checked_ue = 0;
     max_fill_level = 0;
     latency_bank = -1;
     measured_latency = -1;
@@ -878,6 +976,7 @@ module nb_data_array_env
           model_poison[b][line][beat] = $urandom_range(19) == 0;
           model_flip[b][line][beat]   = '0;
         end
+        model_addr[b][line] = random_line_addr(b, line);
         store_line(b, line);
       end
     end
@@ -906,14 +1005,15 @@ module nb_data_array_env
            seen_wr_done
            ));
     end
-    if (FULL_PROGRAM && (seen_ce == 0 || seen_ue == 0 || max_fill_level < 2)) begin
+    if (FULL_PROGRAM && (addr_checked_ce == 0 || addr_checked_ue == 0 || max_fill_level < 2)) begin
       fail($sformatf(
-           "no error case hit: %0d corrected, %0d uncorrectable, fill level %0d", seen_ce, seen_ue, max_fill_level));
+           "no error case hit: %0d corrected, %0d uncorrectable with the driven address, fill level %0d",
+           addr_checked_ce, addr_checked_ue, max_fill_level));
     end
     $display(
-        "%m: LLC_SETS %0d: %0d pushes (%0d pairs), %0d egress and %0d fill beats, %0d writes, %0d injections, %0d corrected and %0d uncorrectable beats reported, read latency %0d",
+        "%m: LLC_SETS %0d: %0d pushes (%0d pairs), %0d egress and %0d fill beats, %0d writes, %0d injections, %0d corrected and %0d uncorrectable beats reported (%0d and %0d with the driven line address), read latency %0d",
         LLC_SETS, pushes, pair_pushes, seen_egress, seen_fill, seen_wr_done, injections, seen_ce, seen_ue,
-        measured_latency);
+        addr_checked_ce, addr_checked_ue, measured_latency);
     done = 1'b1;
   end
 
