@@ -2728,6 +2728,16 @@ to 0. A full flush clears marks but leaves ``NB_DAMAGE_STATUS`` and
 Fields a kind does not fill read 0, and ``ADDR_VALID`` tells whether the
 address registers hold an address.
 
+The line address of a data error is that of the line held in the way when the
+bank read it. The pass that queues a read takes the way's tag from the tag row
+it has just read and corrected, and this includes scrub passes, so an error
+found by the scrubber logs the full line address just like one found by a core
+read. A victim read logs the victim's address, not that of the line replacing
+it. For example, a single-bit error in line 0x12_3456_7880 (bank 2, LLC set
+0x0E2 at the pnr size) reads back as ``KIND`` 0, ``BANK`` 2, ``ROW`` 0x38,
+its way, ``ADDR_VALID`` 1, ``NB_ERR_FIRST_ADDR_LO`` 0x3456_7880 and
+``NB_ERR_FIRST_ADDR_HI`` 0x0012.
+
 Resource block
 --------------
 

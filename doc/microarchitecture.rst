@@ -389,7 +389,11 @@ two cycles. Reads to the egress carry the DAT header and go out through the
 bank's egress FIFO, whose room the arbiter reserved. Reads to a buffer go to
 the line buffer's fill FIFO. Writes read the tracker's buffer, beat by beat,
 through the line buffer's read port, and report ``dat_trk_wr_done`` once both
-beats are read.
+beats are read. Every operation also carries the LLC tag of the line in its
+way (34 bits), which the bank uses only to log a data error with its full line
+address. We carry the tag rather than the 42-bit line address because the
+bank rebuilds the rest from its row and bank number, which saves 8 flops per
+queue entry and pipeline register.
 
 Memory port
 ~~~~~~~~~~~
