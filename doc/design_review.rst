@@ -161,7 +161,11 @@ A failing test stays in ``make test`` and is listed in
        the line.
      - Minor
      - The beat is rewritten with the poison pattern, which is not logged.
-     - Unit test ``tb_data_array`` (passes). At the top level,
+       The one record that is kept holds the full line address, because
+       every bank operation carries the tag of the line in its way.
+     - Unit test ``tb_data_array`` (passes), which also compares the line
+       address of every reported data error with the address it drove. At
+       the top level,
        ``top_uc5_error_injection`` (repeated reads) and ``top_scrub_errors``
        (repeated scrub passes) count the error once (both pass)
    * - R15
