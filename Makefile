@@ -11,7 +11,7 @@ RTL_F     := rtl/nb_llc.f
 TOP       := nb_llc_slice
 WAIVERS   := rtl/lint_waivers.vlt $(wildcard rtl/lint_waivers_*.vlt)
 
-.PHONY: all lint test elab mutants model synth pnr clean
+.PHONY: all lint test elab formal formal-faults mutants model synth pnr clean
 
 all: lint test elab
 
@@ -29,6 +29,14 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "read_slang -f $(RTL_F) --top $(TOP) -G LLC_SETS=256; \
 	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+# SymbiYosys proofs at four trackers, one solver at a time
+formal:
+	BUILD=$(BUILD) bash formal/run.sh
+
+# Each proof against its deliberate fault, applied to a copy of rtl/
+formal-faults:
+	BUILD=$(BUILD) bash formal/run.sh faults
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each on a copy
 mutants:

@@ -44,12 +44,21 @@ package nb_pkg;
   localparam int unsigned NB_DATA_ROW_W = NB_LLC_ROW_W + NB_LLC_WAY_W + 1;
 
   // Trackers: MSHRs are 0 to 47, write-back buffers 48 to 79
+`ifdef NB_FORMAL_TRACKERS
+  // Proof size only: two MSHRs and two WBBs, with one WBB held back from
+  // write-back intake as the four are at the product size. IDs keep their
+  // product width.
+  localparam int unsigned NB_MSHRS = 2;
+  localparam int unsigned NB_WBBS = 2;
+  localparam int unsigned NB_WBB_RESERVE = 1;
+`else
   localparam int unsigned NB_MSHRS = 48;
   localparam int unsigned NB_WBBS = 32;
+  localparam int unsigned NB_WBB_RESERVE = 4;
+`endif
   localparam int unsigned NB_TRACKERS = NB_MSHRS + NB_WBBS;
   localparam int unsigned NB_TRK_W = 7;
   localparam int unsigned NB_MSHR_W = 6;
-  localparam int unsigned NB_WBB_RESERVE = 4;
   localparam int unsigned NB_SNOOP_CNT_W = 5;
 
   // AXI

@@ -1,0 +1,1095 @@
+// Proof harness for the tracker file at four trackers
+//
+// The tag pipe, arbiter, ingress, memory port, line buffer, egress, modify
+// step and I/O port are replaced by free inputs that obey the unit contracts.
+// P0 to P5 are modelled as a shift register of the issued operations, so P1
+// outcomes and P4 plans arrive at the cycles the pipe gives them. Plans are
+// drawn from the decision table of the flows. Lines are four addresses in two
+// sets, which is enough for chains, victims in a busy set and set conflicts.
+
+module nb_trk_formal
+  import nb_pkg::*;
+  import nb_trk_pkg::*;
+  import nb_io_pkg::*;
+#(
+  // Fair environment: every answer, completion and ready comes within this
+  // many cycles, and a pass request proceeds from P1 within GRANT_MAX
+  parameter int unsigned RESP_MAX  = 4,
+  parameter int unsigned GRANT_MAX = 24,
+  // Cycles from allocation to retirement of a tracker that heads its chain
+  parameter int unsigned LIFE_MAX  = 96
+) (
+  input logic clk,
+
+  // P0 choices
+  input logic          any_issue,
+  input logic    [1:0] any_issue_kind,
+  input nb_trk_t       any_grant_id,
+  input logic          any_mshr,
+  input logic    [2:0] any_req_op,
+  input logic    [1:0] any_line,
+  input logic          any_core,
+  input logic          any_spare,
+
+  // Write-back intake
+  input logic          any_wb_alloc,
+  input logic          any_wb_notice,
+  input logic    [1:0] any_wb_line,
+  input logic          any_wb_core,
+  input logic          any_wb_ready,
+  input logic          any_wb_ready_wbb,
+
+  // P1 and P4 choices
+  input logic          any_fwd,
+  input logic    [3:0] any_flow,
+  input logic    [1:0] any_targets,
+  input logic          any_owner_core,
+  input logic    [1:0] any_source,
+  input logic          any_victim,
+  input logic          any_back_inval,
+  input logic    [1:0] any_victim_line,
+
+  // Answers and completions
+  input logic          any_answer,
+  input nb_trk_t       any_answer_trk,
+  input logic          any_answer_core,
+  input logic          any_answer_shared,
+  input logic          any_answer_data,
+  input logic          any_answer_dirty,
+  input logic          any_ack,
+  input nb_trk_t       any_ack_trk,
+  input logic          any_bank_fill,
+  input nb_trk_t       any_bank_fill_trk,
+  input logic          any_bank_write,
+  input nb_trk_t       any_bank_write_trk,
+  input logic          any_copy_done,
+  input logic          any_rd_done,
+  input nb_trk_t       any_rd_done_trk,
+  input logic          any_wr_done,
+  input nb_trk_t       any_wr_done_trk,
+  input logic          any_dat_done,
+  input nb_trk_t       any_dat_done_trk,
+  input nb_mshr_vec_t  any_mod_load,
+  input logic          any_mod_done,
+  input nb_trk_t       any_mod_done_trk,
+  input nb_mshr_vec_t  any_io_done,
+
+  // Readies
+  input logic          any_snp_ready,
+  input logic          any_rd_ready,
+  input logic          any_wr_ready,
+  input logic          any_copy_ready,
+  input logic          any_dat_ready,
+  input logic          any_rsp_ready
+);
+
+  localparam int unsigned NT = NB_TRACKERS;
+  localparam int unsigned AgeW = 8;
+
+  // Issue kinds at P0
+  localparam logic [1:0] IssueAlloc = 2'd0;
+  localparam logic [1:0] IssueGrant = 2'd1;
+  localparam logic [1:0] IssueSetway = 2'd2;
+
+  // ---------------------------------------------------------------------
+  // Reset for one cycle, then run
+
+  logic started = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started <= 1'b1;
+  assign rst_n = started;
+
+  // ---------------------------------------------------------------------
+  // Tracker file
+
+  logic           trk_ing_wbb_avail;
+  nb_trk_t        trk_ing_wbb_id;
+  logic           ing_trk_wbb_alloc;
+  nb_trk_rec_t    ing_trk_wbb_rec;
+  logic           ing_trk_wbb_ready;
+  nb_trk_t        ing_trk_wbb_ready_id;
+  logic           ing_trk_snp_answer_valid;
+  nb_snp_answer_t ing_trk_snp_answer;
+  logic           ing_trk_ack_valid;
+  nb_ack_msg_t    ing_trk_ack;
+  logic           trk_ing_snp_query_expected;
+  logic           trk_ing_snp_query_data;
+
+  logic           trk_arb_pass_req      [NT];
+  nb_trk_pass_t   trk_arb_pass          [NT];
+  logic           arb_trk_pass_grant_p0;
+  nb_trk_t        arb_trk_pass_id_p0;
+  logic           trk_arb_mshr_free     [NB_MSHRS];
+  logic     [6:0] trk_arb_mshr_free_cnt;
+  logic           trk_arb_core_busy     [NB_CORES];
+  logic           trk_arb_spare_avail;
+  nb_trk_t        trk_arb_spare_id;
+  logic           arb_trk_alloc_p0;
+  nb_trk_t        arb_trk_alloc_id_p0;
+  nb_trk_rec_t    arb_trk_alloc_rec_p0;
+  logic           arb_trk_spare_take_p0;
+  nb_trk_t        arb_trk_spare_id_p0;
+
+  logic           pipe_all_p1_valid;
+  nb_p1_result_t  pipe_all_p1_result;
+  logic           pipe_trk_cam_valid_p1;
+  nb_line_addr_t  pipe_trk_cam_line_p1;
+  nb_trk_t        pipe_trk_cam_id_p1;
+  logic           trk_pipe_cam_hit_p1;
+  nb_trk_t        trk_pipe_cam_tail_p1;
+  logic           trk_pipe_cam_fwd_p1;
+  logic           trk_pipe_stale_p1;
+  nb_trk_rec_t    trk_pipe_rec;
+  nb_trk_own_t    trk_pipe_own          [NT];
+  logic           pipe_trk_upd_valid_p4;
+  nb_trk_t        pipe_trk_upd_id_p4;
+  nb_trk_plan_t   pipe_trk_upd_plan_p4;
+  logic           pipe_trk_alloc_valid_p4;
+  nb_trk_t        pipe_trk_alloc_id_p4;
+  nb_trk_rec_t    pipe_trk_alloc_rec_p4;
+  nb_trk_plan_t   pipe_trk_alloc_plan_p4;
+  logic           pipe_trk_spare_free_p4;
+  nb_trk_t        pipe_trk_spare_free_id_p4;
+
+  logic           dat_trk_wr_done_valid [NB_BANKS];
+  nb_trk_t        dat_trk_wr_done_id    [NB_BANKS];
+  logic           lb_trk_done_valid     [NB_LB_ARRAYS];
+  nb_lb_done_t    lb_trk_done           [NB_LB_ARRAYS];
+  logic           trk_lb_copy_valid;
+  nb_trk_t        trk_lb_copy_src;
+  nb_trk_t        trk_lb_copy_dst;
+
+  logic           trk_mem_rd_valid;
+  nb_mem_req_t    trk_mem_rd;
+  logic           mem_trk_rd_done_valid;
+  nb_trk_t        mem_trk_rd_done_id;
+  logic           trk_mem_wr_valid;
+  nb_mem_req_t    trk_mem_wr;
+  logic           mem_trk_wr_done_valid;
+  nb_trk_t        mem_trk_wr_done_id;
+
+  logic           trk_egr_dat_valid;
+  nb_dat_hdr_t    trk_egr_dat_hdr;
+  logic           trk_egr_dat_poison;
+  logic           egr_trk_dat_done_valid;
+  nb_trk_t        egr_trk_dat_done_id;
+  logic           trk_egr_rsp_valid;
+  nb_rsp_msg_t    trk_egr_rsp;
+
+  logic           slice_l2_snp_valid;
+  nb_snp_msg_t    slice_l2_snp_msg;
+  logic           trk_reg_err_valid;
+  nb_err_evt_t    trk_reg_err;
+
+  nb_mshr_vec_t   trk_mod_want;
+  nb_mod_req_t    trk_mod_payload       [NB_MSHRS];
+  logic           mod_trk_done_valid;
+  nb_trk_t        mod_trk_done_id;
+  nb_mshr_vec_t   trk_io_ready;
+  nb_mshr_vec_t   trk_io_poison;
+  nb_mshr_vec_t   trk_io_retire;
+  nb_line_addr_t  trk_io_line           [NB_MSHRS];
+
+  nb_trackers u_dut (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .trk_ing_wbb_avail         (trk_ing_wbb_avail),
+    .trk_ing_wbb_id            (trk_ing_wbb_id),
+    .ing_trk_wbb_alloc         (ing_trk_wbb_alloc),
+    .ing_trk_wbb_rec           (ing_trk_wbb_rec),
+    .ing_trk_wbb_ready         (ing_trk_wbb_ready),
+    .ing_trk_wbb_ready_id      (ing_trk_wbb_ready_id),
+    .ing_trk_snp_answer_valid  (ing_trk_snp_answer_valid),
+    .ing_trk_snp_answer        (ing_trk_snp_answer),
+    .ing_trk_ack_valid         (ing_trk_ack_valid),
+    .ing_trk_ack               (ing_trk_ack),
+    .ing_trk_snp_query_trk     (ing_trk_snp_answer.trk),
+    .ing_trk_snp_query_core    (ing_trk_snp_answer.core),
+    .trk_ing_snp_query_expected(trk_ing_snp_query_expected),
+    .trk_ing_snp_query_data    (trk_ing_snp_query_data),
+    .trk_arb_pass_req          (trk_arb_pass_req),
+    .trk_arb_pass              (trk_arb_pass),
+    .arb_trk_pass_grant_p0     (arb_trk_pass_grant_p0),
+    .arb_trk_pass_id_p0        (arb_trk_pass_id_p0),
+    .trk_arb_mshr_free         (trk_arb_mshr_free),
+    .trk_arb_mshr_free_cnt     (trk_arb_mshr_free_cnt),
+    .trk_arb_core_busy         (trk_arb_core_busy),
+    .trk_arb_spare_avail       (trk_arb_spare_avail),
+    .trk_arb_spare_id          (trk_arb_spare_id),
+    .arb_trk_alloc_p0          (arb_trk_alloc_p0),
+    .arb_trk_alloc_id_p0       (arb_trk_alloc_id_p0),
+    .arb_trk_alloc_rec_p0      (arb_trk_alloc_rec_p0),
+    .arb_trk_spare_take_p0     (arb_trk_spare_take_p0),
+    .arb_trk_spare_id_p0       (arb_trk_spare_id_p0),
+    .pipe_all_p1_valid         (pipe_all_p1_valid),
+    .pipe_all_p1_result        (pipe_all_p1_result),
+    .pipe_trk_cam_valid_p1     (pipe_trk_cam_valid_p1),
+    .pipe_trk_cam_line_p1      (pipe_trk_cam_line_p1),
+    .pipe_trk_cam_id_p1        (pipe_trk_cam_id_p1),
+    .trk_pipe_cam_hit_p1       (trk_pipe_cam_hit_p1),
+    .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
+    .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
+    .trk_pipe_stale_p1         (trk_pipe_stale_p1),
+    .pipe_trk_rec_id           ('0),
+    .trk_pipe_rec              (trk_pipe_rec),
+    .trk_pipe_own              (trk_pipe_own),
+    .pipe_trk_upd_valid_p4     (pipe_trk_upd_valid_p4),
+    .pipe_trk_upd_id_p4        (pipe_trk_upd_id_p4),
+    .pipe_trk_upd_plan_p4      (pipe_trk_upd_plan_p4),
+    .pipe_trk_alloc_valid_p4   (pipe_trk_alloc_valid_p4),
+    .pipe_trk_alloc_id_p4      (pipe_trk_alloc_id_p4),
+    .pipe_trk_alloc_rec_p4     (pipe_trk_alloc_rec_p4),
+    .pipe_trk_alloc_plan_p4    (pipe_trk_alloc_plan_p4),
+    .pipe_trk_spare_free_p4    (pipe_trk_spare_free_p4),
+    .pipe_trk_spare_free_id_p4 (pipe_trk_spare_free_id_p4),
+    .dat_trk_wr_done_valid     (dat_trk_wr_done_valid),
+    .dat_trk_wr_done_id        (dat_trk_wr_done_id),
+    .lb_trk_done_valid         (lb_trk_done_valid),
+    .lb_trk_done               (lb_trk_done),
+    .trk_lb_copy_valid         (trk_lb_copy_valid),
+    .lb_trk_copy_ready         (any_copy_ready),
+    .trk_lb_copy_src           (trk_lb_copy_src),
+    .trk_lb_copy_dst           (trk_lb_copy_dst),
+    .trk_mem_rd_valid          (trk_mem_rd_valid),
+    .mem_trk_rd_ready          (any_rd_ready),
+    .trk_mem_rd                (trk_mem_rd),
+    .mem_trk_rd_done_valid     (mem_trk_rd_done_valid),
+    .mem_trk_rd_done_id        (mem_trk_rd_done_id),
+    .mem_trk_rd_done_err       (1'b0),
+    .trk_mem_wr_valid          (trk_mem_wr_valid),
+    .mem_trk_wr_ready          (any_wr_ready),
+    .trk_mem_wr                (trk_mem_wr),
+    .mem_trk_wr_done_valid     (mem_trk_wr_done_valid),
+    .mem_trk_wr_done_id        (mem_trk_wr_done_id),
+    .trk_egr_dat_valid         (trk_egr_dat_valid),
+    .egr_trk_dat_ready         (any_dat_ready),
+    .trk_egr_dat_hdr           (trk_egr_dat_hdr),
+    .trk_egr_dat_poison        (trk_egr_dat_poison),
+    .egr_trk_dat_done_valid    (egr_trk_dat_done_valid),
+    .egr_trk_dat_done_id       (egr_trk_dat_done_id),
+    .trk_egr_rsp_valid         (trk_egr_rsp_valid),
+    .egr_trk_rsp_ready         (any_rsp_ready),
+    .trk_egr_rsp               (trk_egr_rsp),
+    .slice_l2_snp_valid        (slice_l2_snp_valid),
+    .l2_slice_snp_ready        (any_snp_ready),
+    .slice_l2_snp_msg          (slice_l2_snp_msg),
+    .trk_reg_err_valid         (trk_reg_err_valid),
+    .trk_reg_err               (trk_reg_err),
+    .trk_mod_want              (trk_mod_want),
+    .trk_mod_payload           (trk_mod_payload),
+    .mod_trk_load              (any_mod_load),
+    .mod_trk_done_valid        (mod_trk_done_valid),
+    .mod_trk_done_id           (mod_trk_done_id),
+    .trk_io_ready              (trk_io_ready),
+    .trk_io_poison             (trk_io_poison),
+    .io_trk_done               (any_io_done),
+    .trk_io_retire             (trk_io_retire),
+    .trk_io_line               (trk_io_line)
+  );
+
+  // Retirement is not seen at the ports of a WBB, so it is read inside
+  nb_trk_vec_t retire;
+  assign retire = u_dut.retire;
+
+  // ---------------------------------------------------------------------
+  // Lines and sets
+
+  function automatic nb_line_addr_t line_of(logic [1:0] index);
+    return nb_line_addr_t'(index);
+  endfunction
+
+  function automatic logic set_of(nb_line_addr_t line);
+    return line[0];
+  endfunction
+
+  function automatic logic is_wbb(nb_trk_t id);
+    return id >= nb_trk_t'(NB_MSHRS) && id < nb_trk_t'(NT);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Shadow of every tracker, built from the port events
+
+  logic          busy_q     [NT];
+  nb_line_addr_t line_q     [NT];
+  logic          passed_q   [NT];
+  logic          drain_q    [NT];
+  logic          owns_llc_q [NT];
+  logic          retried_q  [NT];
+  logic          wb_wait_q  [NT];
+  logic          ack_due_q  [NT];
+  logic          fill_due_q [NT];
+  logic          write_due_q[NT];
+  logic          rd_out_q   [NT];
+  logic          wr_out_q   [NT];
+  logic          dat_out_q  [NT];
+  logic          mod_out_q  [NT];
+  logic          copy_out_q [NT];
+  logic    [1:0] snp_out_q  [NT];
+  logic    [1:0] snp_inv_q  [NT];
+  logic          upg_rsp_q  [NT];
+  logic          want_ack_q [NT];
+
+  // Live: took effect at P4 and not retired, apart from a WBB whose data is
+  // only on its way to memory or the data array
+  logic live[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) live[t] = busy_q[t] && passed_q[t] && !drain_q[t];
+  end
+
+  // ---------------------------------------------------------------------
+  // Pipe model, P1 to P5
+
+  typedef struct packed {
+    logic            valid;
+    logic [1:0]      kind;
+    nb_trk_t         trk;
+    nb_line_addr_t   line;
+    nb_pipe_opcode_e op;
+    logic            repass;
+    logic            spare;
+    nb_trk_t         spare_id;
+    logic            fwd;
+    nb_trk_t         fwd_wbb;
+  } stage_t;
+
+  stage_t p1_q;
+  stage_t p2_q;
+  stage_t p3_q;
+  stage_t p4_q;
+  stage_t p5_q;
+  stage_t p0;
+
+  // P0 issue
+  nb_trk_rec_t core_rec;
+  nb_trk_rec_t wb_rec;
+
+  always_comb begin
+    core_rec       = '0;
+    core_rec.line  = line_of(any_line);
+    core_rec.core  = nb_core_t'(any_core);
+    case (any_req_op)
+      3'd0:    core_rec.op = NB_OP_READ_SHARED;
+      3'd1:    core_rec.op = NB_OP_READ_UNIQUE;
+      3'd2:    core_rec.op = NB_OP_UPGRADE;
+      3'd3:    core_rec.op = NB_OP_ATOMIC;
+      3'd4:    core_rec.op = NB_OP_IO_WRITE;
+      3'd5:    core_rec.op = NB_OP_IO_READ;
+      default: core_rec.op = NB_OP_MAINT_LINE;
+    endcase
+    case (core_rec.op)
+      NB_OP_IO_WRITE, NB_OP_IO_READ: core_rec.src = NB_SRC_IO;
+      NB_OP_MAINT_LINE:              core_rec.src = NB_SRC_MAINT;
+      default:                       core_rec.src = NB_SRC_CORE;
+    endcase
+    core_rec.maint       = core_rec.op == NB_OP_MAINT_LINE;
+    core_rec.maint_inval = core_rec.op == NB_OP_MAINT_LINE;
+
+    wb_rec       = '0;
+    wb_rec.op    = any_wb_notice ? NB_OP_EVICT_NOTICE : NB_OP_WRITE_BACK;
+    wb_rec.src   = NB_SRC_CORE;
+    wb_rec.line  = line_of(any_wb_line);
+    wb_rec.core  = nb_core_t'(any_wb_core);
+    wb_rec.dirty = !any_wb_notice;
+  end
+
+  nb_trk_t mshr_pick;
+  assign mshr_pick = nb_trk_t'(any_mshr);
+
+  assign arb_trk_alloc_p0      = rst_n && any_issue && any_issue_kind == IssueAlloc;
+  assign arb_trk_alloc_id_p0   = mshr_pick;
+  assign arb_trk_alloc_rec_p0  = core_rec;
+  assign arb_trk_pass_grant_p0 = rst_n && any_issue && any_issue_kind == IssueGrant;
+  assign arb_trk_pass_id_p0    = any_grant_id;
+  assign arb_trk_spare_take_p0 = rst_n && any_issue && any_spare;
+  assign arb_trk_spare_id_p0   = trk_arb_spare_id;
+
+  assign ing_trk_wbb_alloc     = rst_n && any_wb_alloc;
+  assign ing_trk_wbb_rec       = wb_rec;
+  assign ing_trk_wbb_ready     = rst_n && any_wb_ready;
+  assign ing_trk_wbb_ready_id  = nb_trk_t'(NB_MSHRS) + nb_trk_t'(any_wb_ready_wbb);
+
+  always_comb begin
+    assume (any_issue_kind <= IssueSetway);
+    assume (any_mshr < NB_MSHRS && any_wb_ready_wbb < NB_WBBS);
+    if (arb_trk_alloc_p0) assume (trk_arb_mshr_free[mshr_pick]);
+    if (arb_trk_pass_grant_p0) begin
+      assume (any_grant_id < nb_trk_t'(NT));
+      assume (trk_arb_pass_req[any_grant_id]);
+    end
+    if (arb_trk_spare_take_p0) begin
+      assume (trk_arb_spare_avail);
+      assume (!(ing_trk_wbb_alloc && trk_ing_wbb_id == trk_arb_spare_id));
+    end
+    if (ing_trk_wbb_alloc) assume (trk_ing_wbb_avail);
+    if (ing_trk_wbb_ready) assume (wb_wait_q[ing_trk_wbb_ready_id]);
+  end
+
+  always_comb begin
+    p0          = '0;
+    p0.valid    = rst_n && any_issue;
+    p0.kind     = any_issue_kind;
+    p0.spare    = arb_trk_spare_take_p0;
+    p0.spare_id = trk_arb_spare_id;
+    case (any_issue_kind)
+      IssueAlloc: begin
+        p0.trk  = mshr_pick;
+        p0.line = core_rec.line;
+        p0.op   = core_rec.op;
+      end
+      IssueGrant: begin
+        p0.trk    = any_grant_id;
+        p0.line   = trk_arb_pass[any_grant_id].line;
+        p0.op     = trk_arb_pass[any_grant_id].op;
+        p0.repass = trk_arb_pass[any_grant_id].in_cam;
+      end
+      default: begin
+        p0.line = line_of(any_line);
+        p0.op   = NB_OP_MAINT_SETWAY;
+      end
+    endcase
+  end
+
+  // P1 outcome: a set conflict with P2 to P5 squashes, a stale re-pass
+  // squashes, a CAM hit links unless the tail can forward to a read
+  logic           p1_conflict;
+  logic           p1_tracked;
+  nb_p1_outcome_e p1_outcome;
+  logic           p1_fwd;
+
+  assign p1_tracked  = p1_q.valid && p1_q.kind != IssueSetway;
+  assign p1_conflict = (p2_q.valid && set_of(p2_q.line) == set_of(p1_q.line)) ||
+                       (p3_q.valid && set_of(p3_q.line) == set_of(p1_q.line)) ||
+                       (p4_q.valid && set_of(p4_q.line) == set_of(p1_q.line)) ||
+                       (p5_q.valid && set_of(p5_q.line) == set_of(p1_q.line));
+
+  always_comb begin
+    p1_fwd     = 1'b0;
+    p1_outcome = NB_P1_PROCEED;
+    if (p1_conflict || (p1_q.kind == IssueGrant && trk_pipe_stale_p1)) begin
+      p1_outcome = NB_P1_SQUASH;
+    end else if (p1_tracked && !p1_q.repass && trk_pipe_cam_hit_p1) begin
+      if (any_fwd && trk_pipe_cam_fwd_p1 &&
+          (p1_q.op == NB_OP_READ_SHARED || p1_q.op == NB_OP_READ_UNIQUE)) begin
+        p1_fwd = 1'b1;
+      end else begin
+        p1_outcome = NB_P1_LINK;
+      end
+    end
+  end
+
+  assign pipe_trk_cam_valid_p1 = p1_tracked && !p1_q.repass;
+  assign pipe_trk_cam_line_p1  = p1_q.line;
+  assign pipe_trk_cam_id_p1    = p1_q.trk;
+  assign pipe_all_p1_valid     = p1_q.valid;
+
+  always_comb begin
+    pipe_all_p1_result                = '0;
+    pipe_all_p1_result.outcome        = p1_outcome;
+    pipe_all_p1_result.fwd            = p1_fwd;
+    pipe_all_p1_result.fwd_wbb        = trk_pipe_cam_tail_p1;
+    pipe_all_p1_result.tail           = trk_pipe_cam_tail_p1;
+    pipe_all_p1_result.op.op          = p1_q.op;
+    pipe_all_p1_result.op.repass      = p1_q.repass;
+    pipe_all_p1_result.op.trk         = p1_q.trk;
+    pipe_all_p1_result.op.line        = p1_q.line;
+    pipe_all_p1_result.op.spare_valid = p1_q.spare;
+    pipe_all_p1_result.op.spare_wbb   = p1_q.spare_id;
+    pipe_all_p1_result.op.setway      = p1_q.kind == IssueSetway;
+    pipe_all_p1_result.op.src         = p1_q.kind == IssueGrant ? NB_SRC_TRACKER : NB_SRC_CORE;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_q <= '0;
+      p2_q <= '0;
+      p3_q <= '0;
+      p4_q <= '0;
+      p5_q <= '0;
+    end else begin
+      p1_q       <= p0;
+      p2_q       <= p1_outcome == NB_P1_PROCEED ? p1_q : '0;
+      p2_q.fwd   <= p1_fwd;
+      p2_q.fwd_wbb <= trk_pipe_cam_tail_p1;
+      p3_q       <= p2_q;
+      p4_q       <= p3_q;
+      p5_q       <= p4_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // P4 plans from the decision table
+
+  localparam nb_core_mask_t Cores = nb_core_mask_t'(2'b11);
+
+  nb_trk_plan_t   plan;
+  logic           plan_ok;
+  nb_core_mask_t  targets;
+  nb_core_mask_t  owner_mask;
+  logic           p4_tracked;
+  nb_trk_rec_t    victim_rec;
+  nb_trk_plan_t   victim_plan;
+  nb_line_addr_t  victim_line;
+
+  assign targets    = nb_core_mask_t'(any_targets);
+  assign owner_mask = nb_core_mask_t'(1) << any_owner_core;
+  assign p4_tracked = p4_q.valid && p4_q.kind != IssueSetway;
+
+  always_comb begin
+    plan    = '0;
+    plan_ok = 1'b1;
+    case (p4_q.op)
+      NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE: begin
+        plan.own_sf       = 1'b1;
+        plan.wait_compack = 1'b1;
+        plan.send_dat     = 1'b1;
+        plan.grant        = NB_MESI_E;
+        case (any_flow)
+          // LLC hit, no owner
+          4'd0: begin
+            plan.snoop_targets = p4_q.op == NB_OP_READ_SHARED ? '0 : targets;
+            plan.snoop_op      = NB_SNP_INVALIDATE;
+            if (p4_q.op == NB_OP_READ_SHARED) begin
+              plan.send_dat   = 1'b0;
+              plan.dat_by_hit = 1'b1;
+              plan.grant_c4   = 1'b1;
+            end else begin
+              plan.bank_read = 1'b1;
+              plan.own_llc   = 1'b1;
+            end
+          end
+          // Miss, no owner
+          4'd1: begin
+            plan.snoop_targets = p4_q.op == NB_OP_READ_SHARED ? '0 : targets;
+            plan.snoop_op      = NB_SNP_INVALIDATE;
+            plan.mem_read      = 1'b1;
+          end
+          // Owner supplies the line
+          4'd2: begin
+            plan.snoop_targets      = owner_mask;
+            plan.snoop_owner        = 1'b1;
+            plan.snoop_op           = p4_q.op == NB_OP_READ_SHARED ? NB_SNP_SHARED :
+                                                                     NB_SNP_INVALIDATE;
+            plan.mem_write_if_dirty = p4_q.op == NB_OP_READ_SHARED;
+            plan.grant_m_if_dirty   = p4_q.op != NB_OP_READ_SHARED;
+          end
+          // Forward from a draining WBB
+          4'd3: begin
+            plan_ok       = p4_q.fwd && p4_q.op != NB_OP_UPGRADE;
+            plan.fwd_valid = 1'b1;
+            plan.fwd_wbb   = p4_q.fwd_wbb;
+          end
+          // Upgrade from a core in presence
+          4'd4: begin
+            plan_ok            = p4_q.op == NB_OP_UPGRADE;
+            plan.send_dat      = 1'b0;
+            plan.snoop_targets = targets;
+            plan.snoop_op      = NB_SNP_INVALIDATE;
+            plan.send_rsp      = 1'b1;
+            plan.rsp_op        = NB_RSP_UPGRADE_GRANT;
+          end
+          4'd5: begin
+            plan        = '0;
+            plan.repass = 1'b1;
+          end
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      NB_OP_ATOMIC, NB_OP_IO_WRITE: begin
+        case (any_flow)
+          // Gather the line, modify it, place it by a data pass
+          4'd0: begin
+            plan.snoop_targets = any_source == 2'd0 ? owner_mask : targets;
+            plan.snoop_owner   = any_source == 2'd0;
+            plan.snoop_op      = NB_SNP_INVALIDATE;
+            plan.bank_read     = any_source == 2'd1;
+            plan.own_llc       = any_source == 2'd1;
+            plan.mem_read      = any_source == 2'd2;
+            plan.modify        = 1'b1;
+            plan.data_pass     = 1'b1;
+            plan.send_dat      = p4_q.op == NB_OP_ATOMIC;
+            plan_ok            = any_source != 2'd3 || p4_q.op == NB_OP_IO_WRITE;
+          end
+          // Misaligned or reserved atomic
+          4'd1: begin
+            plan_ok       = p4_q.op == NB_OP_ATOMIC;
+            plan.send_rsp = 1'b1;
+            plan.rsp_op   = NB_RSP_ERROR;
+          end
+          4'd5: plan.repass = 1'b1;
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      NB_OP_IO_READ: begin
+        plan.io_read = 1'b1;
+        case (any_flow)
+          4'd0: begin
+            plan.snoop_targets      = owner_mask;
+            plan.snoop_owner        = 1'b1;
+            plan.snoop_op           = NB_SNP_SHARED;
+            plan.mem_write_if_dirty = 1'b1;
+          end
+          4'd1: plan.bank_read = 1'b1;
+          4'd2: plan.mem_read = 1'b1;
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      NB_OP_MAINT_LINE: begin
+        case (any_flow)
+          4'd0: begin
+            plan.snoop_targets      = targets;
+            plan.snoop_op           = NB_SNP_INVALIDATE;
+            plan.data_pass_if_dirty = 1'b1;
+          end
+          4'd1: begin
+            plan.bank_read = 1'b1;
+            plan.mem_write = 1'b1;
+          end
+          4'd2: ;
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      NB_OP_WRITE_BACK: begin
+        plan.send_rsp = 1'b1;
+        plan.rsp_op   = NB_RSP_WB_ACK;
+        case (any_flow)
+          4'd0: ;
+          4'd1: begin
+            plan.bank_write = 1'b1;
+            plan.own_llc    = 1'b1;
+          end
+          4'd2: plan.mem_write = 1'b1;
+          4'd5: begin
+            plan        = '0;
+            plan.repass = 1'b1;
+          end
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      NB_OP_EVICT_NOTICE: begin
+        plan.send_rsp = 1'b1;
+        plan.rsp_op   = NB_RSP_WB_ACK;
+      end
+
+      NB_OP_DATA_WRITE: begin
+        case (any_flow)
+          4'd0: begin
+            plan.bank_write = 1'b1;
+            plan.own_llc    = 1'b1;
+          end
+          4'd1: plan.mem_write = 1'b1;
+          4'd5: plan.repass = 1'b1;
+          default: plan_ok = 1'b0;
+        endcase
+      end
+
+      // Cleanup and anything else: no further work
+      default: ;
+    endcase
+  end
+
+  // A spare becomes a dirty LLC victim or a back-invalidation of another
+  // line in the same set, never of a line whose live tracker owns the way
+  always_comb begin
+    victim_line = line_of(any_victim_line);
+    victim_rec          = '0;
+    victim_rec.line     = victim_line;
+    victim_rec.op       = any_back_inval ? NB_OP_DATA_WRITE : NB_OP_WRITE_BACK;
+    victim_rec.src      = NB_SRC_TRACKER;
+    victim_plan         = '0;
+    if (any_back_inval) begin
+      victim_plan.snoop_targets      = targets;
+      victim_plan.snoop_op           = NB_SNP_INVALIDATE;
+      victim_plan.data_pass_if_dirty = 1'b1;
+    end else begin
+      victim_plan.bank_read = 1'b1;
+      victim_plan.mem_write = 1'b1;
+    end
+  end
+
+  logic victim_ok;
+  always_comb begin
+    victim_ok = set_of(victim_line) == set_of(p4_q.line) && victim_line != p4_q.line;
+    if (any_back_inval) victim_ok = victim_ok && targets != '0;
+    for (int t = 0; t < NT; t++) begin
+      if (busy_q[t] && line_q[t] == victim_line) begin
+        if (any_back_inval && live[t]) victim_ok = 1'b0;
+        if (!any_back_inval && owns_llc_q[t]) victim_ok = 1'b0;
+      end
+    end
+  end
+
+  assign pipe_trk_upd_valid_p4     = p4_tracked;
+  assign pipe_trk_upd_id_p4        = p4_q.trk;
+  assign pipe_trk_upd_plan_p4      = plan;
+  assign pipe_trk_alloc_valid_p4   = p4_q.valid && p4_q.spare && any_victim;
+  assign pipe_trk_alloc_id_p4      = p4_q.spare_id;
+  assign pipe_trk_alloc_rec_p4     = victim_rec;
+  assign pipe_trk_alloc_plan_p4    = victim_plan;
+  assign pipe_trk_spare_free_p4    = p4_q.valid && p4_q.spare && !any_victim;
+  assign pipe_trk_spare_free_id_p4 = p4_q.spare_id;
+
+  always_comb begin
+    if (p4_tracked) begin
+      assume (plan_ok);
+      if (plan.mem_read) assume (!is_wbb(p4_q.trk));
+    end
+    if (pipe_trk_alloc_valid_p4) assume (victim_ok);
+  end
+
+  // ---------------------------------------------------------------------
+  // Answers and completions, each only for work that was asked for
+
+  nb_trk_t answer_trk;
+  assign answer_trk = any_answer_trk;
+
+  // The copy engine serves one copy at a time
+  logic    copy_busy_q;
+  nb_trk_t trk_copy_dst_q;
+
+  assign ing_trk_snp_answer_valid        = rst_n && any_answer;
+  assign ing_trk_snp_answer.trk          = answer_trk;
+  assign ing_trk_snp_answer.core         = nb_core_t'(any_answer_core);
+  assign ing_trk_snp_answer.final_shared = any_answer_shared;
+  assign ing_trk_snp_answer.has_data     = any_answer_data;
+  assign ing_trk_snp_answer.dirty        = any_answer_dirty;
+  assign ing_trk_snp_answer.poison       = 1'b0;
+
+  assign ing_trk_ack_valid = rst_n && any_ack;
+  assign ing_trk_ack.trk   = any_ack_trk;
+  assign ing_trk_ack.core  = any_ack_trk < nb_trk_t'(NT) ? u_dut.rec[any_ack_trk].core : '0;
+
+  always_comb begin
+    for (int b = 0; b < NB_BANKS; b++) begin
+      dat_trk_wr_done_valid[b] = 1'b0;
+      dat_trk_wr_done_id[b]    = '0;
+    end
+    dat_trk_wr_done_valid[0] = rst_n && any_bank_write;
+    dat_trk_wr_done_id[0]    = any_bank_write_trk;
+
+    for (int k = 0; k < NB_LB_ARRAYS; k++) begin
+      lb_trk_done_valid[k] = 1'b0;
+      lb_trk_done[k]       = '0;
+    end
+    lb_trk_done_valid[0]  = rst_n && any_copy_done;
+    lb_trk_done[0].trk    = trk_copy_dst_q;
+    lb_trk_done[0].src    = NB_LB_SRC_COPY;
+    lb_trk_done_valid[1]  = rst_n && any_bank_fill;
+    lb_trk_done[1].trk    = any_bank_fill_trk;
+    lb_trk_done[1].src    = NB_LB_SRC_BANK;
+  end
+
+  assign mem_trk_rd_done_valid  = rst_n && any_rd_done;
+  assign mem_trk_rd_done_id     = any_rd_done_trk;
+  assign mem_trk_wr_done_valid  = rst_n && any_wr_done;
+  assign mem_trk_wr_done_id     = any_wr_done_trk;
+  assign egr_trk_dat_done_valid = rst_n && any_dat_done;
+  assign egr_trk_dat_done_id    = any_dat_done_trk;
+  assign mod_trk_done_valid     = rst_n && any_mod_done;
+  assign mod_trk_done_id        = any_mod_done_trk;
+
+  always_comb begin
+    if (any_answer) begin
+      assume (answer_trk < nb_trk_t'(NT));
+      assume (snp_out_q[answer_trk][any_answer_core]);
+      if (snp_inv_q[answer_trk][any_answer_core]) assume (!any_answer_shared);
+      if (!any_answer_data) assume (!any_answer_dirty);
+    end
+    if (any_ack) assume (any_ack_trk < nb_trk_t'(NT) && ack_due_q[any_ack_trk]);
+    if (any_bank_fill) assume (any_bank_fill_trk < nb_trk_t'(NT) && fill_due_q[any_bank_fill_trk]);
+    if (any_bank_write) begin
+      assume (any_bank_write_trk < nb_trk_t'(NT) && write_due_q[any_bank_write_trk]);
+    end
+    if (any_copy_done) assume (copy_busy_q);
+    if (any_rd_done) assume (any_rd_done_trk < nb_trk_t'(NT) && rd_out_q[any_rd_done_trk]);
+    if (any_wr_done) assume (any_wr_done_trk < nb_trk_t'(NT) && wr_out_q[any_wr_done_trk]);
+    if (any_dat_done) assume (any_dat_done_trk < nb_trk_t'(NT) && dat_out_q[any_dat_done_trk]);
+    if (any_mod_done) assume (any_mod_done_trk < nb_trk_t'(NB_MSHRS) && mod_out_q[any_mod_done_trk]);
+    for (int m = 0; m < NB_MSHRS; m++) begin
+      if (any_mod_load[m]) assume (trk_mod_want[m] && !mod_out_q[m]);
+      if (any_io_done[m]) assume (trk_io_ready[m]);
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Shadow updates
+
+  logic dat_fire;
+  logic rsp_fire;
+  logic rd_fire;
+  logic wr_fire;
+  logic copy_fire;
+  logic snp_fire;
+  nb_trk_t rsp_trk;
+
+  assign dat_fire  = trk_egr_dat_valid && any_dat_ready;
+  assign rsp_fire  = trk_egr_rsp_valid && any_rsp_ready;
+  assign rd_fire   = trk_mem_rd_valid && any_rd_ready;
+  assign wr_fire   = trk_mem_wr_valid && any_wr_ready;
+  assign copy_fire = trk_lb_copy_valid && any_copy_ready && !copy_busy_q;
+  assign snp_fire  = slice_l2_snp_valid && any_snp_ready;
+  assign rsp_trk   = u_dut.rsp_id;
+
+  always_comb begin
+    if (trk_lb_copy_valid && any_copy_ready) assume (!copy_busy_q);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_busy_q    <= 1'b0;
+      trk_copy_dst_q <= '0;
+      for (int t = 0; t < NT; t++) begin
+        busy_q[t]      <= 1'b0;
+        line_q[t]      <= '0;
+        passed_q[t]    <= 1'b0;
+        drain_q[t]     <= 1'b0;
+        owns_llc_q[t]  <= 1'b0;
+        retried_q[t]   <= 1'b0;
+        wb_wait_q[t]   <= 1'b0;
+        ack_due_q[t]   <= 1'b0;
+        fill_due_q[t]  <= 1'b0;
+        write_due_q[t] <= 1'b0;
+        rd_out_q[t]    <= 1'b0;
+        wr_out_q[t]    <= 1'b0;
+        dat_out_q[t]   <= 1'b0;
+        mod_out_q[t]   <= 1'b0;
+        copy_out_q[t]  <= 1'b0;
+        snp_out_q[t]   <= '0;
+        snp_inv_q[t]   <= '0;
+        upg_rsp_q[t]   <= 1'b0;
+        want_ack_q[t]  <= 1'b0;
+      end
+    end else begin
+      if (copy_fire) begin
+        copy_busy_q    <= 1'b1;
+        trk_copy_dst_q <= trk_lb_copy_dst;
+      end else if (any_copy_done) begin
+        copy_busy_q <= 1'b0;
+      end
+
+      for (int t = 0; t < NT; t++) begin
+        logic upd;
+        logic made;
+        upd  = pipe_trk_upd_valid_p4 && pipe_trk_upd_id_p4 == nb_trk_t'(t);
+        made = pipe_trk_alloc_valid_p4 && pipe_trk_alloc_id_p4 == nb_trk_t'(t);
+
+        // Allocation
+        if (arb_trk_alloc_p0 && arb_trk_alloc_id_p0 == nb_trk_t'(t)) begin
+          busy_q[t] <= 1'b1;
+          line_q[t] <= arb_trk_alloc_rec_p0.line;
+        end
+        if (ing_trk_wbb_alloc && trk_ing_wbb_id == nb_trk_t'(t)) begin
+          busy_q[t]    <= 1'b1;
+          line_q[t]    <= ing_trk_wbb_rec.line;
+          wb_wait_q[t] <= 1'b1;
+        end
+        if (ing_trk_wbb_ready && ing_trk_wbb_ready_id == nb_trk_t'(t)) wb_wait_q[t] <= 1'b0;
+
+        // Plans at P4
+        if (made) begin
+          busy_q[t]     <= 1'b1;
+          line_q[t]     <= pipe_trk_alloc_rec_p4.line;
+          passed_q[t]   <= 1'b1;
+          drain_q[t]    <= !any_back_inval;
+          owns_llc_q[t] <= 1'b0;
+          fill_due_q[t] <= pipe_trk_alloc_plan_p4.bank_read;
+        end
+        if (upd && pipe_trk_upd_plan_p4.repass) retried_q[t] <= 1'b1;
+        if (upd && !pipe_trk_upd_plan_p4.repass) begin
+          passed_q[t]    <= 1'b1;
+          drain_q[t]     <= is_wbb(nb_trk_t'(t)) &&
+                            (pipe_trk_upd_plan_p4.mem_write || pipe_trk_upd_plan_p4.bank_write) &&
+                            pipe_trk_upd_plan_p4.snoop_targets == '0;
+          owns_llc_q[t]  <= pipe_trk_upd_plan_p4.own_llc;
+          if (pipe_trk_upd_plan_p4.bank_read) fill_due_q[t] <= 1'b1;
+          if (pipe_trk_upd_plan_p4.bank_write) write_due_q[t] <= 1'b1;
+          if (pipe_trk_upd_plan_p4.dat_by_hit && pipe_trk_upd_plan_p4.wait_compack) begin
+            ack_due_q[t] <= 1'b1;
+          end
+          want_ack_q[t] <= pipe_trk_upd_plan_p4.wait_compack;
+          upg_rsp_q[t] <= pipe_trk_upd_plan_p4.send_rsp &&
+                          pipe_trk_upd_plan_p4.rsp_op == NB_RSP_UPGRADE_GRANT;
+        end
+
+        // Completions
+        if (any_bank_fill && any_bank_fill_trk == nb_trk_t'(t)) fill_due_q[t] <= 1'b0;
+        if (any_bank_write && any_bank_write_trk == nb_trk_t'(t)) write_due_q[t] <= 1'b0;
+        if (rd_fire && trk_mem_rd.trk == nb_trk_t'(t)) rd_out_q[t] <= 1'b1;
+        if (any_rd_done && any_rd_done_trk == nb_trk_t'(t)) rd_out_q[t] <= 1'b0;
+        if (wr_fire && trk_mem_wr.trk == nb_trk_t'(t)) wr_out_q[t] <= 1'b1;
+        if (any_wr_done && any_wr_done_trk == nb_trk_t'(t)) wr_out_q[t] <= 1'b0;
+        if (dat_fire && trk_egr_dat_hdr.trk == nb_trk_t'(t)) dat_out_q[t] <= 1'b1;
+        if (any_dat_done && any_dat_done_trk == nb_trk_t'(t)) begin
+          dat_out_q[t] <= 1'b0;
+          if (want_ack_q[t]) ack_due_q[t] <= 1'b1;
+        end
+        if (rsp_fire && rsp_trk == nb_trk_t'(t) && upg_rsp_q[t]) ack_due_q[t] <= 1'b1;
+        if (any_ack && any_ack_trk == nb_trk_t'(t)) ack_due_q[t] <= 1'b0;
+        if (t < NB_MSHRS) begin
+          if (any_mod_load[t]) mod_out_q[t] <= 1'b1;
+          if (any_mod_done && any_mod_done_trk == nb_trk_t'(t)) mod_out_q[t] <= 1'b0;
+        end
+        if (snp_fire && slice_l2_snp_msg.trk == nb_trk_t'(t) && slice_l2_snp_msg.core < 2) begin
+          snp_out_q[t][slice_l2_snp_msg.core[0]] <= 1'b1;
+          snp_inv_q[t][slice_l2_snp_msg.core[0]] <= slice_l2_snp_msg.op == NB_SNP_INVALIDATE;
+        end
+        if (any_answer && answer_trk == nb_trk_t'(t)) snp_out_q[t][any_answer_core] <= 1'b0;
+
+        // Retirement
+        if (retire[t]) begin
+          busy_q[t]     <= 1'b0;
+          passed_q[t]   <= 1'b0;
+          drain_q[t]    <= 1'b0;
+          owns_llc_q[t] <= 1'b0;
+          retried_q[t]  <= 1'b0;
+          ack_due_q[t]  <= 1'b0;
+          upg_rsp_q[t]  <= 1'b0;
+          want_ack_q[t] <= 1'b0;
+        end
+      end
+
+      // Squashed core requests and unused spares go back to the pool
+      if (p1_q.valid && p1_q.kind == IssueAlloc && p1_outcome == NB_P1_SQUASH) begin
+        busy_q[p1_q.trk] <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reachability of the events the proofs rest on
+
+`ifdef NB_COVER
+  logic woke_q;
+  logic snooped_retire_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      woke_q           <= 1'b0;
+      snooped_retire_q <= 1'b0;
+    end else begin
+      if (u_dut.ev_unblock != '0) woke_q <= 1'b1;
+      for (int t = 0; t < NT; t++) begin
+        if (retire[t] && passed_q[t] && snp_inv_q[t] != '0) snooped_retire_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      cover (p1_tracked && p1_outcome == NB_P1_LINK);
+      cover (p1_fwd);
+      cover (pipe_trk_alloc_valid_p4 && any_back_inval);
+      cover (woke_q && snooped_retire_q);
+      cover (live[0] && live[2] && line_q[0] != line_q[2] && set_of(line_q[0]) == set_of(line_q[2]));
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------
+  // Line rule: at most one live tracker per line
+
+`ifdef NB_PROVE_LINE
+  for (genvar i = 0; i < NT; i++) begin : g_line_i
+    for (genvar j = i + 1; j < NT; j++) begin : g_line_j
+      always_ff @(posedge clk) begin
+        if (rst_n) assert (!(live[i] && live[j] && line_q[i] == line_q[j]));
+      end
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------
+  // Completion bound under a fair environment
+
+`ifdef NB_PROVE_BOUND
+  // Wait counters of the environment, each held below its limit
+  logic [AgeW-1:0] pass_age_q [NT];
+  logic [AgeW-1:0] work_age_q [NT];
+  logic [AgeW-1:0] life_age_q [NT];
+  logic [AgeW-1:0] ready_age_q;
+
+  logic            env_owes   [NT];
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      env_owes[t] = snp_out_q[t] != '0 || rd_out_q[t] || wr_out_q[t] || dat_out_q[t] ||
+                    mod_out_q[t] || ack_due_q[t] || fill_due_q[t] || write_due_q[t] ||
+                    wb_wait_q[t] || (t < NB_MSHRS && trk_mod_want[t] && !mod_out_q[t]) ||
+                    (t < NB_MSHRS && trk_io_ready[t]) ||
+                    (trk_lb_copy_valid && trk_lb_copy_dst == nb_trk_t'(t)) ||
+                    (copy_busy_q && trk_copy_dst_q == nb_trk_t'(t));
+    end
+  end
+
+  // Anything the environment delivered to the tracker this cycle
+  logic env_served[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      env_served[t] = (any_answer && answer_trk == nb_trk_t'(t)) ||
+                      (any_ack && any_ack_trk == nb_trk_t'(t)) ||
+                      (any_bank_fill && any_bank_fill_trk == nb_trk_t'(t)) ||
+                      (any_bank_write && any_bank_write_trk == nb_trk_t'(t)) ||
+                      (any_copy_done && trk_copy_dst_q == nb_trk_t'(t)) ||
+                      (copy_fire && trk_lb_copy_dst == nb_trk_t'(t)) ||
+                      (any_rd_done && any_rd_done_trk == nb_trk_t'(t)) ||
+                      (any_wr_done && any_wr_done_trk == nb_trk_t'(t)) ||
+                      (any_dat_done && any_dat_done_trk == nb_trk_t'(t)) ||
+                      (any_mod_done && any_mod_done_trk == nb_trk_t'(t)) ||
+                      (ing_trk_wbb_ready && ing_trk_wbb_ready_id == nb_trk_t'(t)) ||
+                      (t < NB_MSHRS && (any_mod_load[t] || any_io_done[t]));
+    end
+  end
+
+  logic ready_stall;
+  assign ready_stall = (slice_l2_snp_valid && !any_snp_ready) ||
+                       (trk_mem_rd_valid && !any_rd_ready) ||
+                       (trk_mem_wr_valid && !any_wr_ready) ||
+                       (trk_lb_copy_valid && !any_copy_ready) ||
+                       (trk_egr_dat_valid && !any_dat_ready) ||
+                       (trk_egr_rsp_valid && !any_rsp_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_age_q <= '0;
+      for (int t = 0; t < NT; t++) begin
+        pass_age_q[t] <= '0;
+        work_age_q[t] <= '0;
+        life_age_q[t] <= '0;
+      end
+    end else begin
+      ready_age_q <= ready_stall ? ready_age_q + 1'b1 : '0;
+      for (int t = 0; t < NT; t++) begin
+        logic moved;
+        moved = p1_q.valid && p1_q.kind != IssueSetway && p1_q.trk == nb_trk_t'(t) &&
+                p1_outcome != NB_P1_SQUASH;
+        pass_age_q[t] <= trk_arb_pass_req[t] && !moved ? pass_age_q[t] + 1'b1 : '0;
+        work_age_q[t] <= env_owes[t] && !env_served[t] ? work_age_q[t] + 1'b1 : '0;
+        life_age_q[t] <= busy_q[t] && !u_dut.blocked[t] && !retire[t] ? life_age_q[t] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // The environment answers within its limits, issues a requested pass
+  // within GRANT_MAX, and asks a tracker to retry at most once
+  always_comb begin
+    assume (ready_age_q < RESP_MAX);
+    for (int t = 0; t < NT; t++) begin
+      assume (pass_age_q[t] < GRANT_MAX);
+      assume (work_age_q[t] < RESP_MAX);
+    end
+    if (p4_tracked && plan.repass) assume (!retried_q[p4_q.trk]);
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_bound
+    always_ff @(posedge clk) begin
+      if (rst_n) assert (life_age_q[t] < LIFE_MAX);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,40 @@
+[tasks]
+bmc
+prove
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+prove: mode prove
+prove: depth 12
+cover: mode cover
+cover: depth 30
+
+[engines]
+bmc: smtbmc yices
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+prove: read_slang -D NB_FORMAL_TRACKERS -D NB_PROVE_LINE nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_formal.sv --top nb_trk_formal
+bmc: read_slang -D NB_FORMAL_TRACKERS -D NB_PROVE_LINE nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_formal.sv --top nb_trk_formal
+cover: read_slang -D NB_FORMAL_TRACKERS -D NB_COVER nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_formal.sv --top nb_trk_formal
+prep -top nb_trk_formal
+
+[files]
+../rtl/nb_pkg.sv
+../rtl/nb_io_pkg.sv
+../rtl/nb_trk_pkg.sv
+../rtl/nb_trk_prefix_or.sv
+../rtl/nb_trk_find_first.sv
+../rtl/nb_trk_rr_pick.sv
+../rtl/nb_trk_slot.sv
+../rtl/nb_trk_cam.sv
+../rtl/nb_trk_alloc.sv
+../rtl/nb_trk_table.sv
+../rtl/nb_trk_complete.sv
+../rtl/nb_trk_errors.sv
+../rtl/nb_snoop_engine.sv
+../rtl/nb_trackers.sv
+nb_trk_formal.sv
