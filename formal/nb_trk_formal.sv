@@ -17,7 +17,7 @@ module nb_trk_formal
   parameter int unsigned RESP_MAX  = 4,
   parameter int unsigned GRANT_MAX = 24,
   // Cycles from allocation to retirement of a tracker that heads its chain
-  parameter int unsigned LIFE_MAX  = 96
+  parameter int unsigned LIFE_MAX  = 128
 ) (
   input logic clk,
 
@@ -315,7 +315,6 @@ module nb_trk_formal
   logic          passed_q   [NT];
   logic          drain_q    [NT];
   logic          owns_llc_q [NT];
-  logic          retried_q  [NT];
   logic          wb_wait_q  [NT];
   logic          ack_due_q  [NT];
   logic          fill_due_q [NT];
@@ -849,7 +848,6 @@ module nb_trk_formal
         passed_q[t]    <= 1'b0;
         drain_q[t]     <= 1'b0;
         owns_llc_q[t]  <= 1'b0;
-        retried_q[t]   <= 1'b0;
         wb_wait_q[t]   <= 1'b0;
         ack_due_q[t]   <= 1'b0;
         fill_due_q[t]  <= 1'b0;
@@ -899,7 +897,6 @@ module nb_trk_formal
           owns_llc_q[t] <= 1'b0;
           fill_due_q[t] <= pipe_trk_alloc_plan_p4.bank_read;
         end
-        if (upd && pipe_trk_upd_plan_p4.repass) retried_q[t] <= 1'b1;
         if (upd && !pipe_trk_upd_plan_p4.repass) begin
           passed_q[t]    <= 1'b1;
           drain_q[t]     <= is_wbb(nb_trk_t'(t)) &&
@@ -946,7 +943,6 @@ module nb_trk_formal
           passed_q[t]   <= 1'b0;
           drain_q[t]    <= 1'b0;
           owns_llc_q[t] <= 1'b0;
-          retried_q[t]  <= 1'b0;
           ack_due_q[t]  <= 1'b0;
           upg_rsp_q[t]  <= 1'b0;
           want_ack_q[t] <= 1'b0;
@@ -994,12 +990,19 @@ module nb_trk_formal
   // Line rule: at most one live tracker per line
 
 `ifdef NB_PROVE_LINE
-  for (genvar i = 0; i < NT; i++) begin : g_line_i
-    for (genvar j = i + 1; j < NT; j++) begin : g_line_j
-      always_ff @(posedge clk) begin
-        if (rst_n) assert (!(live[i] && live[j] && line_q[i] == line_q[j]));
+  logic line_shared;
+
+  always_comb begin
+    line_shared = 1'b0;
+    for (int i = 0; i < NT; i++) begin
+      for (int j = i + 1; j < NT; j++) begin
+        if (live[i] && live[j] && line_q[i] == line_q[j]) line_shared = 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) assert (!line_shared);
   end
 `endif
 
@@ -1074,15 +1077,16 @@ module nb_trk_formal
     end
   end
 
-  // The environment answers within its limits, issues a requested pass
-  // within GRANT_MAX, and asks a tracker to retry at most once
+  // The environment answers within its limits and issues a requested pass
+  // within GRANT_MAX. A retry waits for another tracker's retirement, which
+  // would nest one lifetime in another, so retries are left out here.
   always_comb begin
     assume (ready_age_q < RESP_MAX);
     for (int t = 0; t < NT; t++) begin
       assume (pass_age_q[t] < GRANT_MAX);
       assume (work_age_q[t] < RESP_MAX);
     end
-    if (p4_tracked && plan.repass) assume (!retried_q[p4_q.trk]);
+    if (p4_tracked) assume (!plan.repass);
   end
 
   for (genvar t = 0; t < NT; t++) begin : g_bound

@@ -5,14 +5,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 30
 prove: mode prove
 prove: depth 12
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: smtbmc yices
+bmc: abc bmc3
 prove: abc pdr
 cover: smtbmc yices
 

@@ -73,7 +73,10 @@ module nb_trk_props_chk
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
 
   // A tracker at the head of its chain retires within the limit
-  logic [$clog2(LIFE_LIMIT+1)-1:0] age_q[NB_TRACKERS];
+  localparam int unsigned AgeW = $clog2(LIFE_LIMIT + 1);
+  localparam logic [AgeW-1:0] AgeLimit = AgeW'(LIFE_LIMIT);
+
+  logic [AgeW-1:0] age_q[NB_TRACKERS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,7 +84,7 @@ module nb_trk_props_chk
     end else begin
       for (int t = 0; t < NB_TRACKERS; t++) begin
         if (busy[t] && !blocked[t] && !retire[t]) begin
-          if (age_q[t] < LIFE_LIMIT) age_q[t] <= age_q[t] + 1'b1;
+          if (age_q[t] < AgeLimit) age_q[t] <= age_q[t] + 1'b1;
         end else begin
           age_q[t] <= '0;
         end
@@ -91,7 +94,7 @@ module nb_trk_props_chk
 
   for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_life
     a_head_retires :
-    assert property (@(posedge clk) disable iff (!rst_n) age_q[t] < LIFE_LIMIT);
+    assert property (@(posedge clk) disable iff (!rst_n) age_q[t] < AgeLimit);
   end
 
 endmodule
