@@ -48,8 +48,8 @@ A failing test stays in ``make test`` and is listed in
        those ways, and retries when all are taken.
      - ``top_r2_sf_victim_busy`` (passes). ``top_cross_victim_retry`` and
        ``top_random_hot`` (pass, the latter with about 300 busy-way retries
-       a seed). Formal property that the SF never drops a holder (not yet
-       run).
+       a seed). The SF holder rule is proved on the lookup and decision
+       logic (``make formal``, see the formal proofs page).
    * - R3
      - An atomic hits way 5 and waits for the owner's data. A write-back of
        another line in the same set takes way 5 as victim, and the atomic's

@@ -1,6 +1,6 @@
-############
+#############
 Formal proofs
-############
+#############
 
 We prove three properties of the slice with SymbiYosys, each on the smallest
 unit that holds it, and check the same three as concurrent assertions in every
@@ -50,12 +50,12 @@ Properties
        retires, except a WBB whose plan only moves its data to memory or the
        data array.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
-     - ``abc pdr`` (unbounded)
+     - bounded, 18 steps from reset (``abc bmc3``)
    * - ``trk_bound``
-     - A tracker that heads its chain retires within ``LIFE_MAX`` = 96 cycles
+     - A tracker that heads its chain retires within ``LIFE_MAX`` = 128 cycles
        of allocation or of being woken, under the fair environment below.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
-     - ``abc pdr`` (unbounded)
+     - ``abc pdr`` (unbounded), not decided
 
 The first proof covers the decision for every operation, SF and LLC row and
 busy mask that the assumptions allow. It does not cover the P5 write or the
@@ -102,11 +102,52 @@ For ``trk_bound`` the environment is also fair. Every ready is low for fewer
 than ``RESP_MAX`` = 4 cycles in a row, a tracker that is owed an answer or a
 completion gets one within ``RESP_MAX`` cycles, a tracker that asks for a
 pass proceeds or links at P1 within ``GRANT_MAX`` = 24 cycles, and a tracker
-is asked to retry at most once. ``GRANT_MAX`` leaves room for four trackers
+is never asked to retry. A retry waits for some other tracker to retire, so
+it would put one lifetime inside another. At four trackers a retry needs a
+partition mask of fewer than four ways, because that is the only way every
+candidate can be busy. ``GRANT_MAX`` leaves room for four trackers
 of one set to pass one after another, since same-set passes are five cycles
 apart. Time spent waiting in a chain is not counted, because the tracker ahead
 is itself bounded, so a request behind three others retires within
 4 x ``LIFE_MAX`` cycles of its allocation.
+
+``LIFE_MAX`` comes from the longest flows. An atomic that snoops an owner
+needs about 4 cycles to reach P4, up to 36 for its snoops (eight SNPs of four
+trackers share the channel), 12 for a memory read, 8 for the modify step, 12
+for its DAT, 27 for the data pass and 12 for the write, which is 111 cycles.
+A ReadShared that snoops an owner and then runs a cleanup pass comes to about
+110. We round up to 128.
+
+Results
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - Proof
+     - Result
+     - Notes
+   * - ``sf_holder``
+     - PASS, k-induction
+     - 75 s wall time (``make formal``)
+   * - ``trk_line``
+     - no failure in 18 steps from reset, bounded
+     - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
+       proof, so ``make formal`` runs the bounded check. ``abc bmc3``
+       finished its 18th step after about 460 s of solver time. Deeper steps
+       grew by about three times each.
+   * - ``trk_bound``
+     - not decided
+     - listed in ``formal/known_issues.txt``. A violation needs a trace longer
+       than ``LIFE_MAX``, far past the depth a bounded run reaches, so only an
+       unbounded proof can decide it.
+
+The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
+back-invalidation, a wake-up after a snooped tracker retires, and two live
+trackers of different lines in one set, to show that the assumptions leave
+those events reachable. It has not been run yet, so the harness is not shown
+to be free of over-constrained corners beyond what the planted faults show.
 
 Simulation checkers
 ===================

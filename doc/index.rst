@@ -24,3 +24,4 @@ review lists the faults found in the architecture and where each is covered.
    microarchitecture
    protocol_models
    design_review
+   formal

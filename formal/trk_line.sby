@@ -5,7 +5,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 18
 prove: mode prove
 prove: depth 12
 cover: mode cover

@@ -50,6 +50,7 @@ make lint test elab
 | `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
+| `make formal` | the SymbiYosys proofs of doc/formal.rst, one solver at a time; `make formal-faults` runs each proof against its planted fault, outside CI |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit test, outside CI for now |
 | `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
 
@@ -146,7 +147,8 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Cells at 256 KiB | the last diagnostic run counted about 408,000 cells at 256 sets against 60,000 to 80,000 in the plan. Out-of-context runs of older RTL put about 230,000 of them in the trackers, 90,000 in the tag pipeline, 63,000 in the data array, 45,000 in the egress and 44,000 in the memory port (doc/physical.rst). No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
 | Mutants | 20 of the 30 rows are drawn, from the data array, RAM wrappers, ECC, line buffer, memory port, egress, SRRIP and SF victim; the trackers, tag pipeline, learning, partitions, maintenance, I/O and atomics have no rows yet. M19 survives without its eqy proof and M20 has not run. `make mutants` is not in CI |
-| Formal, coverage | not started. SymbiYosys proofs of the three tracker properties and the coverage target are not built |
+| Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product but have not yet run in a top-level test |
+| Coverage | not started. The coverage target is not built |
 | Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
 | Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
