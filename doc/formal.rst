@@ -184,19 +184,23 @@ applied only to a copy by ``make formal-faults``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 48 30
+   :widths: 20 40 14 26
 
    * - Fault
      - Change
-     - Proof that must fail
+     - Proof
+     - Result (``make formal-faults``)
    * - ``sf_evict_any_core``
      - an eviction keeps the evicting core and drops every other holder
        (``nb_decide``)
      - ``sf_holder``
+     - FAIL as expected, 20 s
    * - ``cam_skips_head``
      - the P1 CAM matches only trackers that are blocked, so a line's head is
        missed (``nb_trk_cam``)
      - ``trk_line``
+     - FAIL as expected at step 12, 158 s
    * - ``ack_ignored``
      - CompAck never reaches the tracker table (``nb_trackers``)
      - ``trk_bound``
+     - not run, because the proof itself is not decided
