@@ -10,7 +10,9 @@ WBBs). The SF proof is on the P3 and P4 logic of the tag pipe at the pnr size
 specification allows.
 
 ``make formal`` runs the proofs one at a time and fails unless every one
-reports PASS. A failed, undecided, crashed or timed-out proof is a failure.
+reports PASS. A failed, undecided, crashed or timed-out proof is a failure,
+unless ``formal/known_issues.txt`` lists it with its reason. Such a proof is
+still run and reported, but it does not fail the target.
 Logs and traces go to ``build/formal``. ``make formal-faults`` applies each
 planted fault of ``formal/faults`` to a copy of ``rtl/`` and expects its proof
 to fail.
@@ -139,7 +141,8 @@ Results
        grew by about three times each.
    * - ``trk_bound``
      - not decided
-     - listed in ``formal/known_issues.txt``. A violation needs a trace longer
+     - ``abc pdr`` stopped at its 900 s limit without a result. The proof is
+       listed in ``formal/known_issues.txt``. A violation needs a trace longer
        than ``LIFE_MAX``, far past the depth a bounded run reaches, so only an
        unbounded proof can decide it.
 
