@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# Run the SymbiYosys proofs one at a time; any result but PASS fails
+#   formal/run.sh           proofs on the product RTL
+#   formal/run.sh faults    each planted fault on a copy, which must FAIL
+#   formal/run.sh faults NAME...   only the named faults
+set -u
+
+ROOT=$(cd "$(dirname "$0")/.." && pwd)
+BUILD=${BUILD:-build}
+case $BUILD in /*) ;; *) BUILD=$ROOT/$BUILD ;; esac
+OUT=$BUILD/formal
+mkdir -p "$OUT"
+
+# proof name, sby file, task, time limit in seconds
+PROOFS=(
+  "sf_holder sf_holder.sby - 900"
+  "trk_line trk_line.sby bmc 1800"
+  "trk_bound trk_bound.sby prove 900"
+)
+KNOWN=$ROOT/formal/known_issues.txt
+
+# fault name, proof it must break
+FAULTS=(
+  "sf_evict_any_core sf_holder"
+  "cam_skips_head trk_line"
+  "ack_ignored trk_bound"
+)
+
+command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
+
+# Run one proof from the given tree; prints its status word
+prove() {  # tree name sby task limit
+  local tree=$1 name=$2 sby=$3 task=$4 limit=$5 dir=$OUT/$6 start=$SECONDS status
+  local args=(-f -d "$dir" "$sby")
+  [ "$task" != - ] && args+=("$task")
+  # sby finds the [files] paths from the directory it is started in
+  (cd "$tree/formal" && timeout "$limit" sby "${args[@]}") > "$dir.log" 2>&1
+  status=$(awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print }' "$dir.log" | tail -1)
+  [ -z "$status" ] && status="ERROR"
+  echo "$status $((SECONDS - start))"
+}
+
+failed=0
+if [ "${1:-}" = faults ]; then
+  shift
+  for entry in "${FAULTS[@]}"; do
+    read -r fault proof <<< "$entry"
+    if [ $# -gt 0 ] && [[ " $* " != *" $fault "* ]]; then continue; fi
+    tree=$OUT/faults/$fault
+    rm -rf "$tree"
+    mkdir -p "$tree"
+    cp -r "$ROOT/rtl" "$ROOT/formal" "$tree/"
+    if ! patch -s -d "$tree" -p1 < "$ROOT/formal/faults/$fault.patch"; then
+      echo "formal fault $fault: patch does not apply"
+      failed=1
+      continue
+    fi
+    for line in "${PROOFS[@]}"; do
+      read -r name sby task limit <<< "$line"
+      [ "$name" = "$proof" ] || continue
+      read -r status seconds <<< "$(prove "$tree" "$name" "$sby" "$task" "$limit" "faults/$fault/run")"
+      if [ "$status" = FAIL ]; then
+        echo "formal fault $fault: $name FAIL as expected ($seconds s)"
+      else
+        echo "formal fault $fault: $name $status, the fault was not caught ($seconds s)"
+        failed=1
+      fi
+    done
+  done
+  exit $failed
+fi
+
+# A proof listed in known_issues.txt is reported but does not fail the run
+for line in "${PROOFS[@]}"; do
+  read -r name sby task limit <<< "$line"
+  read -r status seconds <<< "$(prove "$ROOT" "$name" "$sby" "$task" "$limit" "$name")"
+  known=$(grep -m 1 "^$name[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
+  if [ "$status" = PASS ]; then
+    echo "formal $name: PASS ($seconds s)"
+    [ -n "$known" ] && echo "formal $name now passes but is listed in $KNOWN: take it off the list"
+  elif [ -n "$known" ]; then
+    echo "formal $name: $status ($seconds s), known issue: $known"
+  else
+    echo "formal $name: $status ($seconds s)"
+    failed=1
+  fi
+done
+exit $failed
