@@ -13,6 +13,7 @@ task automatic top_r12_tag_ue_occupancy();
   int slot_line[int];
   int slot;
   int kept;
+  bit was_dirty;
 
   wait_init();
   if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
@@ -29,7 +30,7 @@ task automatic top_r12_tag_ue_occupancy();
   tb_check(occupancy == 8, $sformatf("occupancy %0d after eight allocations", occupancy));
 
   // The damaged way is found by a read in its set and dropped uncounted
-  inject_llc_tag_ue(lines[3]);
+  inject_tag_ue_lost(lines[3], was_dirty);
   l2_load(4, llc_line(183, 2, 26), value, poison);
   wait_quiet();
   tb_check(llc_way_of(lines[3]) < 0, "the damaged way is still valid");
@@ -73,7 +74,7 @@ task automatic top_r12_tag_ue_occupancy();
 
   // A second error, then a full flush recounts to zero
   kept = slot_line[walk_order[0]];
-  inject_llc_tag_ue(lines[kept]);
+  inject_tag_ue_lost(lines[kept], was_dirty);
   l2_load(4, llc_line(180 + kept, 2, 26), value, poison);
   wait_quiet();
   full_flush();
