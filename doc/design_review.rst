@@ -160,9 +160,9 @@ A failing test stays in ``make test`` and is listed in
        flush recounts.
      - Unit testbench ``tb_part`` (passes), which checks every reclaim
        decision and the recount after lines are dropped uncounted.
-       ``top_r12_tag_ue_occupancy`` passes its own checks and fails only
-       the end-of-test memory comparison (known issue: the scoreboard
-       expects the two damaged clean lines poisoned).
+       ``top_r12_tag_ue_occupancy`` (passes): a walk after the error keeps
+       seven lines at limit 7 and exactly the first five in walk order at
+       limit 5, and a full flush recounts every partition to zero.
    * - R13
      - The dynamic threshold was undefined when E4 is zero.
      - Minor
