@@ -36,9 +36,11 @@ elab:
 	  hierarchy -top $(TOP); proc; flatten; opt_clean; check -assert -noinit; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
-# SymbiYosys proofs at four trackers, one solver at a time
+# SymbiYosys proofs at four trackers, one solver at a time. FORMAL_KNOWN=skip
+# leaves out the proofs listed in formal/known_issues.txt and says so.
+FORMAL_KNOWN ?= run
 formal:
-	BUILD=$(BUILD) bash formal/run.sh
+	BUILD=$(BUILD) FORMAL_KNOWN=$(FORMAL_KNOWN) bash formal/run.sh
 
 # Each proof against its deliberate fault, applied to a copy of rtl/
 formal-faults:

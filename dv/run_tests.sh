@@ -81,15 +81,14 @@ build_bg top tb_top dv/tb/files.f "$JOBS" -GLLC_SETS=256 --output-groups 0 \
   -CFLAGS -O0 &
 top_pid=$!
 
-# Unit builds run beside it at lower priority and only take the cores that
-# the top-level build leaves idle, most of all while it is being verilated.
+# Unit builds run beside it at the same priority. At a lower one they were
+# starved by the top-level tests and finished last, holding up the run.
 units=()
 for list in dv/unit/*/files.f; do
   [ -e "$list" ] || continue
   units+=("$(basename "$(dirname "$list")")")
 done
 (
-  renice --relative 10 -p $BASHPID > /dev/null
   for unit in "${units[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
     build_bg "unit_$unit" "tb_$unit" "dv/unit/$unit/files.f" 2 -CFLAGS -O1 &

@@ -70,9 +70,15 @@ if [ "${1:-}" = faults ]; then
   exit $failed
 fi
 
-# A proof listed in known_issues.txt is reported but does not fail the run
+# A proof listed in known_issues.txt is reported but does not fail the run.
+# With FORMAL_KNOWN=skip such a proof is not started at all, because an
+# undecided one only burns its time limit; the skip is printed.
 for line in "${PROOFS[@]}"; do
   read -r name sby task limit <<< "$line"
+  if [ "${FORMAL_KNOWN:-run}" = skip ] && grep -q "^$name[[:space:]]" "$KNOWN" 2>/dev/null; then
+    echo "formal $name: SKIPPED, listed in $KNOWN: $(grep -m 1 "^$name[[:space:]]" "$KNOWN" | sed -E 's/^[^[:space:]]+[[:space:]]+//')"
+    continue
+  fi
   read -r status seconds <<< "$(prove "$ROOT" "$name" "$sby" "$task" "$limit" "$name")"
   known=$(grep -m 1 "^$name[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
   if [ "$status" = PASS ]; then

@@ -57,7 +57,7 @@ make lint test elab
 
 CI (`.ci/run`) runs `make lint test elab` and then `make coverage`. In
 `make test` the top-level testbench is built on every core while the unit
-testbenches build beside it at lower priority, and the top-level tests start
+testbenches build beside it, and the top-level tests start
 as soon as their binary is ready, longest first by the run times in
 `dv/tests/cases/test_times.txt`. Each run logs its own times in
 `build/test/logs/run_times.txt`, which is copied over that file when tests
