@@ -132,13 +132,14 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 75 s wall time (``make formal``)
+     - 30 s wall time (``make formal``, otherwise idle machine)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
      - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
        proof, so ``make formal`` runs the bounded check. ``abc bmc3``
-       finished its 18th step after about 460 s of solver time. Deeper steps
-       grew by about three times each.
+       finished its 18th step after about 460 s of solver time on the loaded
+       machine and in 252 s of wall time on a quieter one (``make formal``).
+       Deeper steps grew by about three times each.
    * - ``trk_bound``
      - not decided
      - ``abc pdr`` stopped at its 900 s limit without a result. The proof is
