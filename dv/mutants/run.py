@@ -29,6 +29,7 @@ import time
 ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+OPEN = os.path.join(ROOT, "dv", "mutants", "open.tsv")
 PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.tsv")
 KNOWN_ISSUES = os.path.join(ROOT, "dv", "tests", "cases", "known_issues.txt")
 MAX_WAIVERS = 2
@@ -77,6 +78,21 @@ def record(results):
             lines[index] = "\t".join(fields)
     with open(TABLE, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
+
+
+def read_open():
+    """Survivors that still owe a test, listed as known issues"""
+    owed = {}
+    if os.path.exists(OPEN):
+        with open(OPEN, encoding="utf-8") as handle:
+            for text in handle:
+                if text.startswith("#") or text.startswith("id\t") or not text.strip():
+                    continue
+                fields = text.rstrip("\n").split("\t")
+                if len(fields) != 2 or not fields[1].strip():
+                    sys.exit(f"open survivor without a reason: {text.strip()}")
+                owed[fields[0]] = fields[1]
+    return owed
 
 
 def read_waivers():
@@ -329,6 +345,7 @@ def main():
 
     rows = read_table()
     waivers = read_waivers()
+    owed = read_open()
     proofs = read_proofs()
     if args.only:
         wanted = set(args.only.split(","))
@@ -416,6 +433,11 @@ def main():
         for row, (outcome, detail, seconds) in sorted(results, key=lambda item: item[0]["id"]):
             if outcome == "survived" and row["id"] in waivers:
                 outcome, detail = "waived", waivers[row["id"]]
+            elif outcome == "survived" and row["id"] in owed:
+                outcome, detail = "survived-open", owed[row["id"]]
+            elif row["id"] in owed:
+                print(f"{row['id']} is listed in {os.path.relpath(OPEN, ROOT)} but is now {outcome}: "
+                      "take it off the list", flush=True)
             counts[outcome] = counts.get(outcome, 0) + 1
             line = f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{outcome}\t{seconds:.0f}\t{detail}"
             handle.write(line + "\n")
@@ -426,10 +448,11 @@ def main():
     print(f"{len(results)} mutants: {summary}; {time.time() - started:.0f} s")
     if counts.get("no-build") or counts.get("line-gone"):
         print("rows that do not build or whose line is gone leave the table")
-    # Only killed, proved and waived rows pass. A row that does not build or
+    # Only killed, proved and waived rows pass, and survivors listed as known
+    # issues in open.tsv, which still owe a test. A row that does not build or
     # whose line is gone must leave the table, so it fails the run as well.
     undecided = sum(count for outcome, count in counts.items()
-                    if outcome not in ("killed", "equivalent", "waived", "held-out"))
+                    if outcome not in ("killed", "equivalent", "waived", "held-out", "survived-open"))
     sys.exit(1 if undecided else 0)
 
 

@@ -12,3 +12,4 @@
 `include "top_amo_upgrade_race.svh"
 `include "top_io_smoke.svh"
 `include "top_io_random.svh"
+`include "top_io_cap.svh"
