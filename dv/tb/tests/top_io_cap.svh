@@ -4,26 +4,32 @@
 
 task automatic top_io_cap();
   localparam logic [NB_APB_ADDR_W-1:0] MshrCapsAddress = 'h304;
-  localparam int Cap = 2;
   logic [31:0] caps;
   nb_addr_t base;
-  int at_cap_cycles;
-  int over_cap_cycles;
-  bit streams_done;
+  // Static, because forked processes may see a copy of an automatic variable
+  static int at_cap_cycles;
+  static int over_cap_cycles;
+  static bit streams_done;
+  static int cap;
 
   wait_init();
+  at_cap_cycles = 0;
+  over_cap_cycles = 0;
+  streams_done = 1'b0;
+  cap = 2;
+  void'($value$plusargs("io_cap=%d", cap));
   base = llc_line(64, 0, 11);
   u_mem.mem_set_read_latency(30, 140);
   u_mem.mem_set_write_latency(4, 90);
 
   reg_read(MshrCapsAddress, caps);
-  reg_write(MshrCapsAddress, (caps & ~32'h3F) | 32'(Cap));
+  reg_write(MshrCapsAddress, (caps & ~32'h3F) | 32'(cap));
 
   fork
     while (!streams_done) begin
       @(posedge clk);
-      if (u_dut.u_io.u_slots.used_q == Cap) at_cap_cycles++;
-      if (u_dut.u_io.u_slots.used_q > Cap) over_cap_cycles++;
+      if (u_dut.u_io.u_slots.used_q == cap) at_cap_cycles++;
+      if (u_dut.u_io.u_slots.used_q > cap) over_cap_cycles++;
     end
   join_none
 
@@ -37,10 +43,10 @@ task automatic top_io_cap();
   wait fork;
   wait_quiet();
 
-  $display("I/O cap %0d: %0d cycles at the cap, %0d above it, %0d writes, %0d reads", Cap,
+  $display("I/O cap %0d: %0d cycles at the cap, %0d above it, %0d writes, %0d reads", cap,
            at_cap_cycles, over_cap_cycles, u_io.aw_handshakes, u_io.ar_handshakes);
   tb_check(at_cap_cycles > 0, "the I/O slave never reached its cap");
-  tb_check(over_cap_cycles == 0, $sformatf("the I/O slave held more than %0d line operations", Cap));
+  tb_check(over_cap_cycles == 0, $sformatf("the I/O slave held more than %0d line operations", cap));
   reg_write(MshrCapsAddress, caps);
 endtask
 
