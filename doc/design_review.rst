@@ -132,16 +132,15 @@ A failing test stays in ``make test`` and is listed in
      - Arbitration uses registered readiness. The CAM, the set-conflict check
        and the link move to the next stage beside the SRAM read. A conflict
        squashes the slot.
-     - ``make -C syn synth SYNTH_SETS=256``: the only failing endpoints are
-       the 504 bits of ``sf_line_q`` in the maintenance engine, which the
-       reset reaches, so P0 and P1 meet 3.0 ns at 256 sets before placement.
-       The full-size ``make synth`` has not finished. Out of context
-       (``make -C syn unit``) the arbiter takes 1,361 ps and the tag
-       pipeline 909 ps of the P0 path, about 2.4 ns with the port-busy gate,
-       and no register path of either unit fails. On the tracker side of
-       P1 the CAM takes about 650 ps to the chain tail, and no register path
-       of the trackers fails. ``top_hit_latency`` (passes, 11 cycles since the data
-       RAM was staged).
+     - ``make synth`` (full size) and ``make -C syn synth SYNTH_SETS=256``:
+       after the fix of ``sf_line_q`` in the maintenance engine, which the
+       reset reached, no path fails 3.0 ns at WC before placement at 256 sets
+       (worst +166.3 ps, P4 to the tracker table). The full-size run predates
+       that fix and fails only those endpoints, with +166.5 ps on every other
+       path. Out of context (``make -C syn unit``) the arbiter takes 1,361 ps
+       and the tag pipeline 909 ps of the P0 path, and no register path of
+       the trackers fails. ``top_hit_latency`` (passes, 11 cycles since the
+       data RAM was staged).
    * - R11
      - On a store-miss stream each fill brings a dirty eviction. With WBBs
        held until B, about 30 WBBs were needed to drain, more than the 28
@@ -206,7 +205,7 @@ A failing test stays in ``make test`` and is listed in
      - ``make -C syn synth SYNTH_SETS=256`` macro count: 16 in
        ``u_line_buf`` (four 128x64 register files for the MSHR array and six
        32x46 register files for each WBB array, as no 32-row 64-bit macro
-       exists). The full-size ``make synth`` has not finished.
+       exists), and the same 16 at full size (``make synth``).
    * - R18
      - A plain interleave hash on address bits [8:6] would give each slice
        one bank and an eighth of its sets.

@@ -196,42 +196,81 @@ Project targets
 =================  ==========================================================
 Target             Outcome
 =================  ==========================================================
-``make synth``     not finished. The flat run of earlier RTL sat in ABC
-                   technology mapping for hours. With
-                   ``SYNTH_HIERARCHICAL=1`` ABC maps every kept module on its
-                   own. The full-size run of the current RTL started that way
-                   had passed the trackers and was mapping their submodules
-                   after two and a half hours, with a load average near 35 on
-                   eight cores. No timing report of the full-size slice
-                   exists.
-256 KiB synthesis  finished (``make -C syn synth SYNTH_SETS=256`` with
-                   ``SYNTH_HIERARCHICAL=1``, about two and a half hours on
-                   the loaded machine). See below.
+``make synth``     finished on the RTL before the ``sf_line_q`` fix, with
+                   ``SYNTH_HIERARCHICAL=1`` (about seven hours on the loaded
+                   machine). The flat run of earlier RTL sat in ABC
+                   technology mapping for hours, because ABC mapped the whole
+                   slice as one module. See the full-size slice below.
+256 KiB synthesis  finished twice (``make -C syn synth SYNTH_SETS=256``),
+                   before and after the ``sf_line_q`` fix. See below.
 ``make pnr``       not run (see below).
 =================  ==========================================================
 
-The 256 KiB slice
------------------
+The full-size slice
+-------------------
 
-The 256-set run has 682,456 cells, 80,527 flops and 165 macros, 17 times the
-40,000 cells past which the layout plan lets the layout go unit by unit. At
-the WC corner before placement it fails 504 setup endpoints with a worst
-slack of -185,631.6 ps. The report lists 200 of them, and all are flops of
-``sf_line_q`` in ``u_maint``, which has exactly 504 bits. That register sits
-in an asynchronous-reset block without a reset value, so synthesis holds it
-while reset is asserted and the synchronized reset (fanout about 80,000,
-unbuffered before placement) reaches its data pins. The fix belongs in
-``rtl/nb_maint.sv``, whose owner has it as a request. Port paths have
-252.2 ps to spare. Hold before CTS is +0.6 ps at WC and -22.9 ps at BC.
+The full-size run (``make synth``) has 879,731 cells, 97,178 flops and 733
+macros (512 in the data array, 192 in the tag pipeline, 16 in the line
+buffers and 13 in the I/O port). It failed 504 setup endpoints at the WC
+corner before placement with a worst slack of -185,859.0 ps, all of them
+flops of ``sf_line_q`` in ``u_maint``. That register sat in an
+asynchronous-reset block without a reset value, so synthesis held it while
+reset was asserted and the synchronized reset (fanout about 97,000,
+unbuffered before placement) reached its data pins. The register now has a
+block of its own without reset (``rtl/nb_maint.sv``). Past those endpoints the
+worst path has 166.5 ps to spare, from the partition event register of P4 to
+the successor flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
+``u_trk/u_table/succ_valid``), and port paths have 230.3 ps. The full-size
+run was not repeated after the fix, so the full-size figure with the fix is
+inferred from the 256-set run below, which times the same logic apart from
+the array sizes.
 
 ================  =========  ========  ======
 Unit              Cells      Flops     Macros
 ================  =========  ========  ======
-u_trk             270,367    24,535    0
-u_tag_pipe        83,488     8,114     72
+u_trk             270,487    24,535    0
+u_data_array      232,749    25,760    512
+u_tag_pipe        111,727    8,132     192
+u_modify          45,210     6,033     0
+u_mem_port        43,345     7,119     0
+u_egress          40,488     8,275     0
+u_line_buf        34,224     2,915     16
+u_ingress         29,601     6,464     0
+u_io              24,705     3,604     13
+u_arb             16,201     40        0
+u_learn           10,981     1,484     0
+u_regs            9,928      1,096     0
+u_maint           5,091      975       0
+u_learn_regs      4,603      711       0
+top and others    391        35        0
+================  =========  ========  ======
+
+The 256 KiB slice
+-----------------
+
+The 256-set run of the RTL with the ``sf_line_q`` fix has 682,636 cells,
+80,519 flops and 165 macros, 17 times the 40,000 cells past which the layout
+plan lets the layout go unit by unit, and far above the 60,000 to 80,000
+cells the plan expected. At the WC corner before placement no setup endpoint
+fails. The worst path has 166.3 ps to spare, the same tracker-table path as at
+full size, and port paths have 269.8 ps. Hold before clock-tree synthesis is
++0.6 ps at WC and -22.9 ps at BC, which the layout's hold repair is expected
+to fix, and the report counts 32,591 slew and 15 capacitance violations on
+nets that are left unbuffered until placement. This run predates two later
+changes, the line tag that every bank request now carries to the data bank
+(a 16-to-1 way select and a three-way source select ahead of the bank queue)
+and the formal checkers, which synthesis does not read, so the tag path is
+not yet timed. The run before the fix failed the same 504 ``sf_line_q``
+endpoints as the full size (-185,631.6 ps).
+
+================  =========  ========  ======
+Unit              Cells      Flops     Macros
+================  =========  ========  ======
+u_trk             270,522    24,535    0
+u_tag_pipe        83,781     8,106     72
 u_data_array      64,026     9,136     64
 u_modify          45,210     6,033     0
-u_mem_port        42,997     7,119     0
+u_mem_port        42,998     7,119     0
 u_egress          40,488     8,275     0
 u_line_buf        34,224     2,915     16
 u_ingress         29,601     6,464     0
@@ -239,7 +278,7 @@ u_io              24,730     3,604     13
 u_arb             16,201     40        0
 u_learn           10,981     1,484     0
 u_regs            9,903      1,096     0
-u_maint           5,255      969       0
+u_maint           4,986      969       0
 u_learn_regs      4,603      711       0
 top and others    382        32        0
 ================  =========  ========  ======
@@ -446,10 +485,10 @@ a memory over 4,096 bits.
 Not run
 =======
 
-* ``make synth`` at full size to its end, for the reason given above.
+* ``make synth`` at full size after the ``sf_line_q`` fix and the data-bank
+  line tag.
 * An out-of-context run of ``nb_data_bank`` on the current RTL.
-* A layout of the whole 256 KiB slice. At about 408,000 cells in the last
-  diagnostic run the slice is ten times the 40,000 cells past which the layout
+* A layout of the whole 256 KiB slice. At 682,636 cells the slice is 17 times the 40,000 cells past which the layout
   may go unit by unit, so ``make pnr`` is not the way to lay it out on these
   machines, and it was not started. The ``unit`` target with
   ``UNIT_STAGE=finish`` lays out one unit from the same config and SDC, but

@@ -128,8 +128,8 @@ poisoned copy must be dropped by the flush, leaving memory with the good
 data. A dirty way lost to a tag double-bit error leaves memory with the
 older value.
 
-`make synth` has not finished a run of the current RTL, and no layout has been
-made.
+`make synth` has finished at both sizes (see the measured results), and no
+layout has been made.
 
 ### Measured results
 
@@ -141,18 +141,22 @@ made.
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
-| Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 682,456 cells (trackers 270,367, tag pipeline 83,488, data array 64,026), 80,527 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
-| Setup at WC before placement, 256 KiB slice | no negative slack | -185,631.6 ps on 504 endpoints, all in `sf_line_q` of the maintenance engine (reset reaches its data pins), port paths +252.2 ps | `make -C syn synth SYNTH_SETS=256` |
+| Setup at WC before placement, full size, RTL before the `sf_line_q` fix | no negative slack | -185,859.0 ps on the 504 `sf_line_q` endpoints of the maintenance engine (reset reached their data pins), +166.5 ps on every other path, ports +230.3 ps | `make synth` |
+| Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
+| Setup at WC before placement, 256 KiB slice with the `sf_line_q` fix | no negative slack | +166.3 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 682,636 cells (trackers 270,522, tag pipeline 83,781, data array 64,026), 80,519 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
+| RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5%; cover points none declared | `make coverage` |
+| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 30 s); line rule bounded, 18 steps (252 s); completion bound undecided | `make formal` |
 | Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
 
 All simulation figures are at `LLC_SETS=256` in Verilator. The unit
 synthesis figures are at full size with the file lists given in
-doc/physical.rst. The 256 KiB slice was synthesized with the hierarchical
-setting now in `syn/config.mk`. The full-size `make synth` did not finish
-within the time it was given (still in technology mapping), so no full-size
-timing or area figure exists, and `make pnr` was not run.
+doc/physical.rst. Both slice sizes were synthesized with the hierarchical
+setting in `syn/config.mk`. The full-size run used the RTL before the
+`sf_line_q` fix and the 256 KiB run the RTL after it, and neither has the line
+tag that bank requests now carry to the data bank. `make pnr` was not run.
 
 The mutant table `dv/mutants/table.tsv` holds 30 deliberate one-line faults,
 drawn with shuf by `dv/mutants/draw.py`, half of them in control lines. M01 to
@@ -207,12 +211,12 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 |---|---|
 | top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush` in `top_tests.txt`), because it checks every snoop against its one-request model, which has no flush |
-| Timing | the full-size `make synth` has not finished. At 256 sets the slice fails setup on the 504 bits of `sf_line_q` in `rtl/nb_maint.sv` (-185,631.6 ps before placement), because that register has no reset value in an asynchronous-reset block and the synchronized reset reaches its data pins; the fix is requested from the owner of that file. Out of context, no register-to-register path of the tag pipeline, the P0 arbiter or the trackers fails (`make -C syn unit`). The data bank was not timed on its own |
-| Cells at 256 KiB | the 256-set slice has 682,456 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,367 of them. No reduction has been made |
+| Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated since, so the full size with the fix is inferred from the 256 KiB run, where no path fails. Neither run includes the line tag now carried with every bank request, a 16-to-1 way select and a three-way source select ahead of the bank queue, so that path is not timed. Hold before clock-tree synthesis is -22.9 ps at BC, and nets are unbuffered until placement (32,591 slew violations in the report) |
+| Cells at 256 KiB | the 256-set slice has 682,636 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them. No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
-| Mutants | the six top-level rows (M21, M22, M24, M25, M28, M30) have not run, because no tb_top mutant build could start on the loaded machine in the time given, so `make mutants` fails today and the wall time of its CI step is not measured. A top-level mutant recompiles about half of tb_top, because Verilator groups the generated C++ into as many files as there are build jobs. No row was drawn from the learning, partition, register or atomics files |
+| Mutants | M30 (one I/O slot above `IO_CAP`) survived top_io_random and names top_io_cap now; its run against that test is in the mutant table. No row was drawn from the learning, partition, register or atomics files |
 | Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product and run in every top-level test. CI runs `make formal FORMAL_KNOWN=skip`, so the undecided proof is skipped there and printed as skipped |
-| Coverage | `make coverage` has not finished a run, so no line or branch figure of the RTL exists. No cover point is declared yet, by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
+| Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (27 minutes on the loaded machine). Its line and branch figures are Verilator's. No cover point is declared by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
 | Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
 | Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
