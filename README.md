@@ -141,12 +141,14 @@ layout has been made.
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
+| `make lint test elab` on a clean clone, eight cores, empty HOME | ten minutes | 572 s (lint 11 s, test 542 s with 81 passed and the 2 known failures, elab 19 s) | `.ci/run` |
+| Mutants | 30 rows, each killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,569 s | `make mutants` (in `.ci/run`) |
 | Setup at WC before placement, full size, RTL before the `sf_line_q` fix | no negative slack | -185,859.0 ps on the 504 `sf_line_q` endpoints of the maintenance engine (reset reached their data pins), +166.5 ps on every other path, ports +230.3 ps | `make synth` |
 | Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
 | Setup at WC before placement, 256 KiB slice with the `sf_line_q` fix | no negative slack | +166.3 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 682,636 cells (trackers 270,522, tag pipeline 83,781, data array 64,026), 80,519 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
 | RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5%; cover points none declared | `make coverage` |
-| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 30 s); line rule bounded, 18 steps (252 s); completion bound undecided | `make formal` |
+| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 19 s); line rule bounded, 18 steps (219 s); completion bound undecided, skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 238 s) |
 | Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
@@ -167,9 +169,9 @@ one and otherwise one top-level test with its seed. `make mutants` runs every
 row on a copy of the tree, each top-level row on its own tb_top build, and
 fails unless each one is killed, proved equivalent by eqy, waived, or listed
 in `dv/mutants/open.tsv` as a survivor that still owes a test. CI runs it.
-The outcomes below come from `dv/mutants/run.py`, which `make mutants` calls,
-run on groups of rows (`--only`), and the result column of the table was
-written from those runs with `run.py --record-from`.
+The outcomes below are those of one `make mutants` run in `.ci/run` on a clean
+clone (30 rows: 27 killed, 1 equivalent, 2 waived, 1,569 s), and the result
+column of the table was written from it with `run.py --record-from`.
 
 | Rows | Test | Outcome |
 |---|---|---|
@@ -186,7 +188,7 @@ written from those runs with `run.py --record-from`.
 | M25 | top_io_smoke | killed |
 | M10, M15 | tb_mem_port | survived, waived |
 | M19 | eqy | proved equivalent (13 s) |
-| M30 | top_io_cap | see below |
+| M30 | top_io_cap | killed (the I/O slot checker) |
 
 M10 and M15 are waived in `dv/mutants/waivers.tsv` because no legal stimulus
 can tell them from the design. M19 turns `>` into `>=` in the write cap clamp
@@ -214,11 +216,11 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated since, so the full size with the fix is inferred from the 256 KiB run, where no path fails. Neither run includes the line tag now carried with every bank request, a 16-to-1 way select and a three-way source select ahead of the bank queue, so that path is not timed. Hold before clock-tree synthesis is -22.9 ps at BC, and nets are unbuffered until placement (32,591 slew violations in the report) |
 | Cells at 256 KiB | the 256-set slice has 682,636 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them. No reduction has been made |
 | Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
-| Mutants | M30 (one I/O slot above `IO_CAP`) survived top_io_random and names top_io_cap now; its run against that test is in the mutant table. No row was drawn from the learning, partition, register or atomics files |
+| Mutants | no row was drawn from the learning, partition, register or atomics files. `make mutants` takes about 26 minutes in CI, most of it in the six tb_top builds of the top-level rows |
 | Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product and run in every top-level test. CI runs `make formal FORMAL_KNOWN=skip`, so the undecided proof is skipped there and printed as skipped |
 | Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (27 minutes on the loaded machine). Its line and branch figures are Verilator's. No cover point is declared by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
+| CI time | the whole `.ci/run` took 39 min 39 s on a clean clone (lint, test and elab 572 s, mutants 1,569 s, formal 238 s), above the half hour the requirements aim at once the mutant, formal and coverage steps join. Coverage is left out of CI for that reason and takes about 27 minutes on its own |
 | Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
 | Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
-| CI time | `.ci/run` on a clean clone took about 650 s on eight cores (lint 12 s, test 619 s, elab 15 s), above the ten minutes aimed at. `make test` now builds the top level first on every core with its C++ files ungrouped, keeps the unit builds at lower priority, frees Verilator's memory before the C++ compile and starts the longest tests first, but it has not been timed since, so whether it meets ten minutes is not known. `dv/tests/cases/test_times.txt` does not exist yet, so the tests start in list order until a timed run provides it. The compile cannot finish before its largest C++ function, the process of top_io_smoke with every task inlined (about 234,000 lines in one coroutine), whatever the core count. `--output-split-cfuncs` split coroutines in a small example, but it was not tried on the testbench |
 | Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
