@@ -209,6 +209,10 @@ def available_gb():
 top_slots = threading.Semaphore(1)
 
 
+class BuildKilled(Exception):
+    """A build command ended on a signal, which says nothing about the mutant."""
+
+
 def call(command, cwd, log, deadline):
     """Run one build command in its own process group; returns True, False or None on time-out."""
     # The process group lets a time-out stop the compilers that make started
@@ -216,11 +220,20 @@ def call(command, cwd, log, deadline):
         process = subprocess.Popen(["nice", *command], cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
-            return process.wait(timeout=max(1, deadline - time.time())) == 0
+            status = process.wait(timeout=max(1, deadline - time.time()))
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+        handle.write(f"\n{command[0]} exit status {status}\n")
+    # Verilator and make report a compiler killed by the kernel as a plain
+    # failure, so the log is searched for it as well
+    if status < 0 or status in (128 + signal.SIGKILL, 128 + signal.SIGTERM):
+        raise BuildKilled(f"{command[0]} ended on a signal (status {status})")
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        if any("Killed signal terminated program" in text or "signal 9" in text for text in handle):
+            raise BuildKilled(f"{command[0]}: a compiler was killed")
+    return status == 0
 
 
 def reuse_objects(obj, base_obj):
@@ -251,6 +264,29 @@ def reuse_objects(obj, base_obj):
 def build(src, top, base_obj=None):
     """Build one testbench in src; returns (outcome, detail) or None when built.
 
+    A build killed by a signal (the kernel's out-of-memory killer) is started
+    again after memory frees up, twice at most, and is otherwise reported as
+    build-killed, which fails the run.
+    """
+    for attempt in range(3):
+        try:
+            return build_once(src, top, base_obj)
+        except BuildKilled as killed:
+            detail = str(killed)
+            print(f"{os.path.relpath(src, ROOT)}: {detail}, build attempt {attempt + 1}", flush=True)
+            wait_for_memory(TOP_BUILD_MEMORY_GB if top == "tb_top" else 1, BUILD_TIMEOUT)
+    return "build-killed", detail
+
+
+def wait_for_memory(gigabytes, timeout):
+    deadline = time.time() + timeout
+    while available_gb() < gigabytes and time.time() < deadline:
+        time.sleep(30)
+
+
+def build_once(src, top, base_obj=None):
+    """One build attempt.
+
     With base_obj, the C++ of files that Verilator writes unchanged is not
     compiled again. If that incremental build fails, a clean one follows.
     """
@@ -275,7 +311,8 @@ def build(src, top, base_obj=None):
             reuse_objects(obj, base_obj)
             built = call(["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"], src, log, deadline)
         if built is False:
-            shutil.rmtree(obj)
+            # Verilator writes no obj folder when it stops on an error
+            shutil.rmtree(obj, ignore_errors=True)
     if built is False:
         built = call(["verilator", *VFLAGS, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
     if built is None:
@@ -396,6 +433,14 @@ def main():
     # A mutant is built once its baseline is, and its test runs only if the
     # test passes on the baseline
     def mutant(row, base):
+        # An exception is reported as the row's outcome, which fails the run
+        # after every other row has finished
+        try:
+            return mutant_run(row, base)
+        except Exception as error:  # pylint: disable=broad-except
+            return row, ("error", f"{type(error).__name__}: {error}"[:160], 0.0)
+
+    def mutant_run(row, base):
         if row["id"] in proofs:
             return row, prove(row)
         start = time.time()
