@@ -48,6 +48,7 @@ PROOF_TIMEOUT = 900
 
 # A tb_top build peaks at a few GB, so top builds wait for this much memory
 TOP_BUILD_MEMORY_GB = 5
+TOP_BUILD_DISK_GB = 4
 
 
 def read_table():
@@ -206,6 +207,11 @@ def available_gb():
     return 0.0
 
 
+def free_disk_gb():
+    usage = shutil.disk_usage(WORK if os.path.isdir(WORK) else ROOT)
+    return usage.free / (1 << 30)
+
+
 top_slots = threading.Semaphore(1)
 
 
@@ -325,9 +331,10 @@ def build_once(src, top, base_obj=None):
 def build_top(src, base_obj=None):
     with top_slots:
         deadline = time.time() + TOP_BUILD_TIMEOUT
-        while available_gb() < TOP_BUILD_MEMORY_GB:
+        while available_gb() < TOP_BUILD_MEMORY_GB or free_disk_gb() < TOP_BUILD_DISK_GB:
             if time.time() > deadline:
-                return "build-timeout", f"less than {TOP_BUILD_MEMORY_GB} GB free for {TOP_BUILD_TIMEOUT} s"
+                return "build-timeout", (f"less than {TOP_BUILD_MEMORY_GB} GB of memory or {TOP_BUILD_DISK_GB} GB "
+                                         f"of disk free for {TOP_BUILD_TIMEOUT} s")
             time.sleep(30)
         return build(src, "tb_top", base_obj)
 
@@ -439,6 +446,10 @@ def main():
             return mutant_run(row, base)
         except Exception as error:  # pylint: disable=broad-except
             return row, ("error", f"{type(error).__name__}: {error}"[:160], 0.0)
+        finally:
+            # A tb_top build takes about 2.5 GB of disk; the logs stay
+            for folder in ("obj", "src"):
+                shutil.rmtree(os.path.join(WORK, row["id"], folder), ignore_errors=True)
 
     def mutant_run(row, base):
         if row["id"] in proofs:
