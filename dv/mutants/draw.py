@@ -6,10 +6,13 @@ that has no rows yet, to which at least one operator of OPERATORS applies. Candi
 and data lines, shuf draws half of the rows from each (with a fixed random
 source, so a draw can be repeated), and the operator of each row is the
 first applicable one in a seeded shuffle of the list. Rows already in the
-table are never drawn again, and existing rows are never changed.
+table are never drawn again, and existing rows are never changed. With
+--per-file, each file of those areas gives exactly one row, the files taken
+in shuf order and the first half of them giving control lines.
 
     dv/mutants/draw.py --count 20 --seed 1
     dv/mutants/draw.py --count 10 --seed 2
+    dv/mutants/draw.py --count 6 --seed 3 --per-file
 """
 
 import argparse
@@ -62,7 +65,7 @@ FILES = {
     "rtl/nb_sf_victim.sv": ("tag pipeline", "srrip"),
     "rtl/nb_learn.sv": ("learning", "learn"),
     "rtl/nb_learn_regs.sv": ("learning", "learn_regs"),
-    "rtl/nb_part.sv": ("partitions and maintenance", "top_part_smoke 1"),
+    "rtl/nb_part.sv": ("partitions", "part"),
     "rtl/nb_maint.sv": ("partitions and maintenance", "top_maint_smoke 1"),
     "rtl/nb_scrub.sv": ("partitions and maintenance", "top_scrub_smoke 1 +no_final_flush"),
     "rtl/nb_io_port.sv": ("io", "top_io_random 1"),
@@ -191,6 +194,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--per-file", action="store_true", help="one row from each file of the areas drawn")
     args = parser.parse_args()
 
     rows = read_table()
@@ -204,7 +208,18 @@ def main():
     pool = [c for c in candidates(areas) if (c[0], c[2].strip()) not in taken]
     chooser = random.Random(args.seed)
     drawn = []
-    for kind, count in (("control", args.count - args.count // 2), ("data", args.count // 2)):
+    kinds = ["control"] * (args.count - args.count // 2) + ["data"] * (args.count // 2)
+    if args.per_file:
+        files = shuf(sorted({c[0] for c in pool}), args.seed)
+        if len(files) != args.count:
+            sys.exit(f"{len(files)} files to draw from, {args.count} rows wanted")
+        for path, kind in zip(files, kinds):
+            keys = [f"{c[0]}:{c[1]}" for c in pool if c[0] == path and c[3] == kind]
+            if not keys:
+                sys.exit(f"no {kind} line left in {path}")
+            number = int(shuf(keys, args.seed)[0].rsplit(":", 1)[1])
+            drawn.append(next(c for c in pool if c[0] == path and c[1] == number))
+    for kind, count in () if args.per_file else (("control", kinds.count("control")), ("data", kinds.count("data"))):
         keys = [f"{c[0]}:{c[1]}" for c in pool if c[3] == kind]
         if len(keys) < count:
             sys.exit(f"only {len(keys)} {kind} lines left, {count} wanted")
