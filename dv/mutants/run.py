@@ -11,14 +11,21 @@ failed check is no kill. Each test first runs on an unchanged copy, and its
 mutants are not run if that fails. Rows of proofs.tsv rerun their eqy proof
 instead, and rows whose test is a known issue are held out.
 
+The top-level build of make test serves as the tb_top baseline when its
+flags and the hashes of its sources match this tree, and its objects are
+taken for every generated file a mutant leaves unchanged.
+
     dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top] [--record]
+                      [--test-build build/test/top]
 """
 
 import argparse
+import base64
 import concurrent.futures
 import filecmp
 import hashlib
 import os
+import shlex
 import shutil
 import signal
 import subprocess
@@ -37,18 +44,27 @@ WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
 COLUMNS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "result")
 
-VFLAGS = ["--binary", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign", "unique",
-          "--x-initial", "unique", "-j", "2", "-CFLAGS", "-O0"]
-TOP_VFLAGS = ["-GLLC_SETS=256", "--top-module", "tb_top", "-f", "dv/tb/files.f"]
+# The top-level flags are those of dv/run_tests.sh, so that the objects of
+# make test fit. Verilator is left before the C++ compile, which frees its
+# memory (about 1.7 GB for tb_top) for the compilers.
+VFLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign",
+          "unique", "--x-initial", "unique"]
+JOBS_FLAGS = ["-j", "2"]
+TOP_VFLAGS = ["-GLLC_SETS=256", "--output-groups", "0", "-CFLAGS", "-O0", "--top-module", "tb_top", "-f",
+              "dv/tb/files.f"]
+UNIT_VFLAGS = ["-CFLAGS", "-O0"]
+TEST_BUILD = os.path.join(ROOT, "build", "test", "top")
 BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "900"))
 TOP_BUILD_TIMEOUT = int(os.environ.get("MUTANT_TOP_BUILD_TIMEOUT", "3600"))
 RUN_TIMEOUT = 300
 TOP_RUN_TIMEOUT = 600
 PROOF_TIMEOUT = 900
 
-# A tb_top build peaks at a few GB, so top builds wait for this much memory
+# A tb_top build peaks at a few GB, so top builds wait for this much memory,
+# and a third one at once for twice as much
 TOP_BUILD_MEMORY_GB = 5
 TOP_BUILD_DISK_GB = 4
+EXTRA_SLOT_SPACING = 120
 
 
 def read_table():
@@ -212,7 +228,89 @@ def free_disk_gb():
     return usage.free / (1 << 30)
 
 
-top_slots = threading.Semaphore(1)
+class TopSlots:
+    """Admits tb_top builds: up to two while memory and disk allow, more only
+    with room for two builds and some time after the last one started."""
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.running = 0
+        self.last_start = 0.0
+        self.ready = threading.Condition()
+
+    def admit(self):
+        if self.running >= self.limit or free_disk_gb() < TOP_BUILD_DISK_GB:
+            return False
+        if self.running < 2:
+            return available_gb() >= TOP_BUILD_MEMORY_GB
+        # A build started a minute ago has not reached its peak yet
+        return (available_gb() >= 2 * TOP_BUILD_MEMORY_GB
+                and time.time() - self.last_start > EXTRA_SLOT_SPACING)
+
+    def acquire(self, deadline):
+        with self.ready:
+            while not self.admit():
+                if time.time() > deadline:
+                    return False
+                self.ready.wait(30)
+            self.running += 1
+            self.last_start = time.time()
+            return True
+
+    def release(self):
+        with self.ready:
+            self.running -= 1
+            self.ready.notify_all()
+
+
+top_slots = TopSlots(1)
+
+
+def verilator_hash(path):
+    """Verilator's content hash of a source file, as in its V<top>__verFiles.dat"""
+    with open(path, "rb") as handle:
+        digest = hashlib.sha256(handle.read()).digest()[:30]
+    return base64.b64encode(digest).decode().replace("+", "A").replace("/", "B")
+
+
+def test_build_mismatch(folder):
+    """Why the top-level build of make test in folder cannot be the baseline, or None when it can.
+
+    Its command must be the one built here (-j and -Mdir aside), every source
+    it read must hash as in this tree, and Verilator must be the same binary.
+    """
+    stamp = os.path.join(folder, "Vtb_top__verFiles.dat")
+    if not os.path.isfile(os.path.join(folder, "Vtb_top")) or not os.path.isfile(stamp):
+        return f"no finished build in {folder}"
+    try:
+        return stamp_mismatch(stamp)
+    except (OSError, ValueError, IndexError) as error:
+        return f"{stamp} does not read: {error}"
+
+
+def stamp_mismatch(stamp):
+    expected = ["verilator", *VFLAGS, "-j", None, *TOP_VFLAGS, "-Mdir", None, "-o", "Vtb_top"]
+    sources = 0
+    with open(stamp, encoding="utf-8") as handle:
+        for text in handle:
+            if text.startswith("C "):
+                command = ["verilator", *shlex.split(shlex.split(text[2:])[0])]
+                if len(command) != len(expected) or any(want not in (None, got)
+                                                         for want, got in zip(expected, command)):
+                    return f"its flags differ: {' '.join(command[1:])}"
+            elif text.startswith("S "):
+                fields = shlex.split(text)
+                name = fields[8] if os.path.isabs(fields[8]) else os.path.join(ROOT, fields[8])
+                if not os.path.isfile(name):
+                    return f"{fields[8]} is gone"
+                if fields[7] == "unhashed":
+                    status = os.stat(name)
+                    if status.st_size != int(fields[1]) or status.st_mtime_ns != int(fields[5]) * 10**9 + int(fields[6]):
+                        return f"{fields[8]} changed"
+                elif verilator_hash(name) != fields[7]:
+                    return f"{fields[8]} differs from this tree"
+                sources += 1
+    return None if sources else f"no sources listed in {stamp}"
 
 
 class BuildKilled(Exception):
@@ -247,6 +345,7 @@ def reuse_objects(obj, base_obj):
 
     Identical sources are dated before the copied objects, so make rebuilds
     exactly the objects whose source or headers differ, as a clean build would.
+    Returns the number of objects taken.
     """
     now = time.time()
     for name in os.listdir(obj):
@@ -254,6 +353,7 @@ def reuse_objects(obj, base_obj):
         theirs = os.path.join(base_obj, name)
         if os.path.isfile(theirs) and filecmp.cmp(mine, theirs, shallow=False):
             os.utime(mine, (now - 7200, now - 7200))
+    taken = 0
     for name in os.listdir(base_obj):
         stem, suffix = os.path.splitext(name)
         if suffix not in (".o", ".d", ".gch"):
@@ -265,6 +365,8 @@ def reuse_objects(obj, base_obj):
             continue
         shutil.copy2(os.path.join(base_obj, name), os.path.join(obj, name))
         os.utime(os.path.join(obj, name), (now - 3600, now - 3600))
+        taken += suffix != ".d"
+    return taken
 
 
 def build(src, top, base_obj=None):
@@ -291,10 +393,11 @@ def wait_for_memory(gigabytes, timeout):
 
 
 def build_once(src, top, base_obj=None):
-    """One build attempt.
+    """One build attempt: Verilator once, then make.
 
     With base_obj, the C++ of files that Verilator writes unchanged is not
-    compiled again. If that incremental build fails, a clean one follows.
+    compiled again. Should make fail on the objects taken, it runs once more
+    on none.
     """
     obj = os.path.join(os.path.dirname(src), "obj")
     log = os.path.join(os.path.dirname(src), "build.log")
@@ -303,24 +406,26 @@ def build_once(src, top, base_obj=None):
         shutil.rmtree(obj)
     open(log, "w", encoding="utf-8").close()
     if top == "tb_top":
-        sources = TOP_VFLAGS
+        flags = [*VFLAGS, *JOBS_FLAGS, *TOP_VFLAGS]
         timeout = TOP_BUILD_TIMEOUT
     else:
-        sources = ["--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f"]
+        flags = [*VFLAGS, *JOBS_FLAGS, *UNIT_VFLAGS, "--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f"]
         timeout = BUILD_TIMEOUT
     deadline = time.time() + timeout
-    built = False
-    if base_obj and os.path.exists(os.path.join(base_obj, f"V{top}")):
-        flags = ["--main", "--exe", *(flag for flag in VFLAGS if flag != "--binary")]
-        built = call(["verilator", *flags, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
-        if built:
-            reuse_objects(obj, base_obj)
-            built = call(["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"], src, log, deadline)
-        if built is False:
-            # Verilator writes no obj folder when it stops on an error
-            shutil.rmtree(obj, ignore_errors=True)
-    if built is False:
-        built = call(["verilator", *VFLAGS, *sources, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+    make = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"]
+    built = call(["verilator", *flags, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+    taken = 0
+    if built and base_obj and os.path.exists(os.path.join(base_obj, f"V{top}")):
+        taken = reuse_objects(obj, base_obj)
+        with open(log, "a", encoding="utf-8") as handle:
+            handle.write(f"\n{taken} objects taken from {base_obj}\n")
+    if built:
+        built = call(make, src, log, deadline)
+    if built is False and taken:
+        for name in os.listdir(obj):
+            if os.path.splitext(name)[1] in (".o", ".d", ".gch"):
+                os.remove(os.path.join(obj, name))
+        built = call(make, src, log, deadline)
     if built is None:
         return "build-timeout", f"no binary after {timeout} s"
     if not built:
@@ -329,36 +434,40 @@ def build_once(src, top, base_obj=None):
 
 
 def build_top(src, base_obj=None):
-    with top_slots:
-        deadline = time.time() + TOP_BUILD_TIMEOUT
-        while available_gb() < TOP_BUILD_MEMORY_GB or free_disk_gb() < TOP_BUILD_DISK_GB:
-            if time.time() > deadline:
-                return "build-timeout", (f"less than {TOP_BUILD_MEMORY_GB} GB of memory or {TOP_BUILD_DISK_GB} GB "
-                                         f"of disk free for {TOP_BUILD_TIMEOUT} s")
-            time.sleep(30)
+    deadline = time.time() + TOP_BUILD_TIMEOUT
+    if not top_slots.acquire(deadline):
+        return "build-timeout", (f"less than {TOP_BUILD_MEMORY_GB} GB of memory or {TOP_BUILD_DISK_GB} GB "
+                                 f"of disk free for {TOP_BUILD_TIMEOUT} s")
+    try:
         return build(src, "tb_top", base_obj)
+    finally:
+        top_slots.release()
 
 
-def run_test(src, test, log_name="run.log"):
+def run_test(binary, cwd, test, run_log):
     """Run a built test; returns (outcome, detail)."""
     top, plusargs = parse_test(test)
-    binary = os.path.join(os.path.dirname(src), "obj", f"V{top}")
     timeout = TOP_RUN_TIMEOUT if top == "tb_top" else RUN_TIMEOUT
-    run_log = os.path.join(os.path.dirname(src), log_name)
-    try:
-        with open(run_log, "w", encoding="utf-8") as handle:
-            status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2"], cwd=src, stdout=handle,
-                                    stderr=subprocess.STDOUT, timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        return "timeout", f"no result after {timeout} s"
-    with open(run_log, encoding="utf-8", errors="replace") as handle:
-        text = handle.read()
-    failed = [line for line in text.splitlines()
-              if line.startswith("TEST FAILED") or "Assertion failed" in line]
-    if failed:
-        return "killed", failed[0][:160]
-    if status == 0 and "TEST PASSED" in text.splitlines():
-        return "survived", "TEST PASSED"
+    # A run killed by a signal without a failed check says nothing about the
+    # mutant, so it runs once more
+    for _ in range(2):
+        try:
+            with open(run_log, "w", encoding="utf-8") as handle:
+                status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2"], cwd=cwd, stdout=handle,
+                                        stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout", f"no result after {timeout} s"
+        with open(run_log, encoding="utf-8", errors="replace") as handle:
+            text = handle.read()
+        failed = [line for line in text.splitlines()
+                  if line.startswith("TEST FAILED") or "Assertion failed" in line]
+        if failed:
+            return "killed", failed[0][:160]
+        if status == 0 and "TEST PASSED" in text.splitlines():
+            return "survived", "TEST PASSED"
+        if status not in (-signal.SIGKILL, -signal.SIGTERM):
+            break
+        wait_for_memory(1, RUN_TIMEOUT)
     return "crash", f"exit status {status} without a failed check"
 
 
@@ -368,6 +477,8 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--top-jobs", type=int, default=1, help="tb_top builds at once")
     parser.add_argument("--units", default="")
+    parser.add_argument("--test-build", default=TEST_BUILD,
+                        help="top-level build of make test to start from; empty for none")
     parser.add_argument("--record", action="store_true", help="write the outcomes into table.tsv")
     parser.add_argument("--record-from", nargs="+", metavar="LOG",
                         help="write the outcomes of earlier runs (results.tsv or saved output) into table.tsv")
@@ -385,7 +496,9 @@ def main():
         print(f"recorded {len(results)} outcomes")
         return
     global top_slots
-    top_slots = threading.Semaphore(max(1, args.top_jobs))
+    top_slots = TopSlots(max(1, args.top_jobs))
+    if args.test_build:
+        args.test_build = os.path.abspath(args.test_build)
 
     rows = read_table()
     waivers = read_waivers()
@@ -405,35 +518,67 @@ def main():
     os.makedirs(WORK, exist_ok=True)
     started = time.time()
 
-    # Baseline: one unchanged build per testbench, then every test on it
-    # A baseline built from the same tree is used again
+    simulated = [row for row in rows if row["id"] not in proofs]
+    builds = sorted({parse_test(row["test"])[0] for row in simulated}, key=lambda top: (top != "tb_top", top))
+    built = {top: threading.Event() for top in builds}
+
+    # Baseline: one unchanged build per testbench, then every test on it.
+    # The top-level build of make test serves when it was made from this
+    # tree, and a baseline built from the same tree is used again.
+    base_obj = {top: os.path.join(WORK, f"base_{top}", "obj") for top in builds}
+    base_cwd = {top: os.path.join(WORK, f"base_{top}", "src") for top in builds}
+
     def baseline(top):
         try:
             return baseline_runs(top)
         finally:
             built[top].set()
 
-    def baseline_runs(top):
+    def baseline_build(top):
         src = os.path.join(WORK, f"base_{top}", "src")
-        binary = os.path.join(WORK, f"base_{top}", "obj", f"V{top}")
-        if os.path.exists(binary) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
-            failure = None
+        obj = os.path.join(WORK, f"base_{top}", "obj")
+        base_obj[top] = obj
+        base_cwd[top] = src
+        if top == "tb_top" and args.test_build:
+            mismatch = test_build_mismatch(args.test_build)
+            if not mismatch:
+                base_obj[top] = args.test_build
+                base_cwd[top] = ROOT
+                built[top].set()
+                print(f"baseline {top}: the build of make test in {args.test_build}", flush=True)
+                return None
+            print(f"baseline {top}: the build of make test does not serve, {mismatch}", flush=True)
+        if os.path.exists(os.path.join(obj, f"V{top}")) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
             print(f"baseline {top}: the build of the same tree is used again", flush=True)
-        else:
-            # The objects of an older baseline still serve its unchanged files
-            obj = os.path.join(WORK, f"base_{top}", "obj")
-            previous = os.path.join(WORK, f"base_{top}", "previous")
-            if os.path.exists(previous):
-                shutil.rmtree(previous)
-            if os.path.exists(os.path.join(obj, f"V{top}")):
-                os.rename(obj, previous)
-            copy_tree(src)
-            failure = build_top(src, previous) if top == "tb_top" else build(src, top, previous)
+            return None
+        # The objects of make test or of an older baseline still serve their
+        # unchanged files
+        previous = os.path.join(WORK, f"base_{top}", "previous")
+        if os.path.exists(previous):
+            shutil.rmtree(previous)
+        if os.path.exists(os.path.join(obj, f"V{top}")):
+            os.rename(obj, previous)
+        if top == "tb_top" and args.test_build and os.path.exists(os.path.join(args.test_build, "Vtb_top")):
+            previous = args.test_build
+        copy_tree(src)
+        return build_top(src, previous) if top == "tb_top" else build(src, top, previous)
+
+    def baseline_runs(top):
+        failure = baseline_build(top)
         built[top].set()
-        results = {}
-        for index, test in enumerate(sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})):
-            results[test] = failure or run_test(src, test, f"run_{index}.log")
-            outcome, detail = results[test]
+        tests = sorted({row["test"] for row in simulated if parse_test(row["test"])[0] == top})
+        binary = os.path.join(base_obj[top], f"V{top}")
+        folder = os.path.join(WORK, f"base_{top}")
+        os.makedirs(folder, exist_ok=True)
+
+        def one(index, test):
+            return failure or run_test(binary, base_cwd[top], test, os.path.join(folder, f"run_{index}.log"))
+
+        # The top-level tests run at once, since mutant builds wait on them
+        with concurrent.futures.ThreadPoolExecutor(max_workers=4 if top == "tb_top" else 1) as runs:
+            outcomes = list(runs.map(one, range(len(tests)), tests))
+        results = dict(zip(tests, outcomes))
+        for test, (outcome, detail) in results.items():
             print(f"baseline {test}: {'passes' if outcome == 'survived' else outcome + ', ' + detail}", flush=True)
         return results
 
@@ -457,29 +602,31 @@ def main():
         start = time.time()
         top, _ = parse_test(row["test"])
         built[top].wait()
-        if not os.path.exists(os.path.join(WORK, f"base_{top}", "obj", f"V{top}")):
+        if not os.path.exists(os.path.join(base_obj[top], f"V{top}")):
             return row, ("not-run", "the baseline does not build", 0.0)
         src = os.path.join(WORK, row["id"], "src")
         copy_tree(src)
         if not apply(src, row):
             return row, ("line-gone", "old text not found", 0.0)
-        base_obj = os.path.join(WORK, f"base_{top}", "obj")
-        failure = build_top(src, base_obj) if top == "tb_top" else build(src, top, base_obj)
+        failure = build_top(src, base_obj[top]) if top == "tb_top" else build(src, top, base_obj[top])
         if failure:
             return row, (*failure, time.time() - start)
         if base.result()[row["test"]][0] != "survived":
             return row, ("not-run", "test fails unchanged", time.time() - start)
-        return row, (*run_test(src, row["test"]), time.time() - start)
+        binary = os.path.join(os.path.dirname(src), "obj", f"V{top}")
+        return row, (*run_test(binary, src, row["test"], os.path.join(os.path.dirname(src), "run.log")),
+                     time.time() - start)
 
-    # Top-level builds first, because they take longest. Every baseline is
-    # queued ahead of the mutants that wait for it.
-    simulated = [row for row in rows if row["id"] not in proofs]
-    builds = sorted({parse_test(row["test"])[0] for row in simulated}, key=lambda top: (top != "tb_top", top))
-    todo = sorted(rows, key=lambda row: (parse_test(row["test"])[0] != "tb_top", row["id"]))
-    built = {top: threading.Event() for top in builds}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = {top: pool.submit(baseline, top) for top in builds}
-        futures = [pool.submit(mutant, row, bases.get(parse_test(row["test"])[0])) for row in todo]
+    # Top-level rows get a pool of their own, where the build slots decide
+    # how many build at once, and the unit rows share the remaining cores
+    top_rows = [row for row in simulated if parse_test(row["test"])[0] == "tb_top"]
+    other_rows = [row for row in rows if row not in top_rows]
+    unit_jobs = max(1, args.jobs - args.top_jobs) if top_rows else args.jobs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=1 + len(top_rows)) as top_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=unit_jobs) as unit_pool:
+        bases = {top: (top_pool if top == "tb_top" else unit_pool).submit(baseline, top) for top in builds}
+        futures = [top_pool.submit(mutant, row, bases["tb_top"]) for row in top_rows]
+        futures += [unit_pool.submit(mutant, row, bases.get(parse_test(row["test"])[0])) for row in other_rows]
         results = [future.result() for future in futures] + held
 
     counts = {}
