@@ -288,16 +288,40 @@ def test_build_mismatch(folder):
         return f"{stamp} does not read: {error}"
 
 
+def expected_command(top):
+    """The Verilator command of a build here, None where any value will do"""
+    if top == "tb_top":
+        return ["verilator", *VFLAGS, "-j", None, *TOP_VFLAGS, "-Mdir", None, "-o", "Vtb_top"]
+    return ["verilator", *VFLAGS, "-j", None, *UNIT_VFLAGS, "--top-module", top, "-f",
+            f"dv/unit/{top[len('tb_'):]}/files.f", "-Mdir", None, "-o", f"V{top}"]
+
+
+def flags_mismatch(text, top):
+    command = ["verilator", *shlex.split(shlex.split(text[2:])[0])]
+    expected = expected_command(top)
+    if len(command) != len(expected) or any(want not in (None, got) for want, got in zip(expected, command)):
+        return f"its flags differ: {' '.join(command[1:])}"
+    return None
+
+
+def built_with_these_flags(obj, top):
+    """Whether the build in obj ran the Verilator command of a build here"""
+    try:
+        with open(os.path.join(obj, f"V{top}__verFiles.dat"), encoding="utf-8") as handle:
+            return any(text.startswith("C ") and not flags_mismatch(text, top) for text in handle)
+    except (OSError, ValueError) as error:
+        print(f"{obj}: {error}", flush=True)
+        return False
+
+
 def stamp_mismatch(stamp):
-    expected = ["verilator", *VFLAGS, "-j", None, *TOP_VFLAGS, "-Mdir", None, "-o", "Vtb_top"]
     sources = 0
     with open(stamp, encoding="utf-8") as handle:
         for text in handle:
             if text.startswith("C "):
-                command = ["verilator", *shlex.split(shlex.split(text[2:])[0])]
-                if len(command) != len(expected) or any(want not in (None, got)
-                                                         for want, got in zip(expected, command)):
-                    return f"its flags differ: {' '.join(command[1:])}"
+                mismatch = flags_mismatch(text, "tb_top")
+                if mismatch:
+                    return mismatch
             elif text.startswith("S "):
                 fields = shlex.split(text)
                 name = fields[8] if os.path.isabs(fields[8]) else os.path.join(ROOT, fields[8])
@@ -548,7 +572,8 @@ def main():
                 print(f"baseline {top}: the build of make test in {args.test_build}", flush=True)
                 return None
             print(f"baseline {top}: the build of make test does not serve, {mismatch}", flush=True)
-        if os.path.exists(os.path.join(obj, f"V{top}")) and os.path.isdir(src) and tree_digest(src) == tree_digest(ROOT):
+        if (os.path.exists(os.path.join(obj, f"V{top}")) and os.path.isdir(src) and built_with_these_flags(obj, top)
+                and tree_digest(src) == tree_digest(ROOT)):
             print(f"baseline {top}: the build of the same tree is used again", flush=True)
             return None
         # The objects of make test or of an older baseline still serve their
