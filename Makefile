@@ -47,9 +47,9 @@ formal-faults:
 	BUILD=$(BUILD) bash formal/run.sh faults
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each on a copy. A
-# tb_top build takes a few GB, so at most MUTANT_TOP_JOBS of them run at once,
-# and a third only while memory allows. The top-level build of make test is
-# the baseline when it was made from the same sources.
+# tb_top build takes several GB, so at most MUTANT_TOP_JOBS of them run at
+# once, and a third or later one only while memory allows. The top-level
+# build of make test is the baseline when it was made from the same sources.
 MUTANT_TOP_JOBS ?= 2
 mutants:
 	python3 dv/mutants/run.py --jobs $$(( ($(JOBS) + 1) / 2 )) --top-jobs $(MUTANT_TOP_JOBS) \
