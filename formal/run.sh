@@ -15,6 +15,8 @@ mkdir -p "$OUT"
 PROOFS=(
   "sf_holder sf_holder.sby - 900"
   "trk_line trk_line.sby bmc 1800"
+  "trk_stage trk_stage.sby prove 600"
+  "trk_step trk_step.sby - 600"
   "trk_bound trk_bound.sby prove 900"
 )
 KNOWN=$ROOT/formal/known_issues.txt
@@ -23,7 +25,8 @@ KNOWN=$ROOT/formal/known_issues.txt
 FAULTS=(
   "sf_evict_any_core sf_holder"
   "cam_skips_head trk_line"
-  "ack_ignored trk_bound"
+  "rr_fixed_priority trk_stage"
+  "ack_ignored trk_step"
 )
 
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }

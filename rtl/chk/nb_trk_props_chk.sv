@@ -4,22 +4,70 @@ module nb_trk_props_chk
   import nb_pkg::*;
   import nb_trk_pkg::*;
 #(
-  // Simulation limit for a tracker that heads its chain. The proof's tighter
-  // bound holds only under its fair environment.
-  parameter int unsigned LIFE_LIMIT = 4096
+    // Simulation limit for a tracker that heads its chain. The proof's tighter
+    // bound holds only under its fair environment.
+    parameter int unsigned LIFE_LIMIT = 4096
 ) (
-  input logic          clk,
-  input logic          rst_n,
-  input nb_trk_vec_t   busy,
-  input nb_trk_vec_t   blocked,
-  input nb_trk_vec_t   retire,
-  input nb_line_addr_t line                  [NB_TRACKERS],
-  input logic          pipe_trk_upd_valid_p4,
-  input nb_trk_t       pipe_trk_upd_id_p4,
-  input nb_trk_plan_t  pipe_trk_upd_plan_p4,
-  input logic          pipe_trk_alloc_valid_p4,
-  input nb_trk_t       pipe_trk_alloc_id_p4,
-  input nb_trk_plan_t  pipe_trk_alloc_plan_p4
+    input logic          clk,
+    input logic          rst_n,
+    input nb_trk_vec_t   busy,
+    input nb_trk_vec_t   blocked,
+    input nb_trk_vec_t   retire,
+    input nb_line_addr_t line                   [NB_TRACKERS],
+    input logic          pipe_trk_upd_valid_p4,
+    input nb_trk_t       pipe_trk_upd_id_p4,
+    input nb_trk_plan_t  pipe_trk_upd_plan_p4,
+    input logic          pipe_trk_alloc_valid_p4,
+    input nb_trk_t       pipe_trk_alloc_id_p4,
+    input nb_trk_plan_t  pipe_trk_alloc_plan_p4,
+
+    // Step rules
+    input nb_trk_vec_t    pass_req,
+    input nb_trk_vec_t    waiting,
+    input nb_trk_vec_t    ev_grant,
+    input nb_trk_vec_t    ev_unblock,
+    input nb_trk_vec_t    ev_release,
+    input nb_trk_vec_t    ev_arb_alloc,
+    input nb_trk_vec_t    ev_ing_alloc,
+    input nb_trk_vec_t    ev_spare_take,
+    input nb_trk_vec_t    ev_p1_link,
+    input nb_trk_vec_t    ev_p1_fwd,
+    input nb_trk_vec_t    ev_displace,
+    input nb_trk_vec_t    ev_p4_block,
+    input nb_trk_vec_t    ev_pin,
+    input logic           p1_own,
+    input nb_trk_t        p1_id_q,
+    input nb_trk_vec_t    want_rd,
+    input nb_trk_vec_t    want_copy,
+    input nb_trk_vec_t    want_dat,
+    input nb_trk_vec_t    want_rsp,
+    input nb_trk_vec_t    want_wr,
+    input nb_trk_vec_t    want_mod,
+    input nb_trk_vec_t    io_ready,
+    input nb_trk_vec_t    ev_rd_load,
+    input nb_trk_vec_t    ev_copy_load,
+    input nb_trk_vec_t    ev_dat_load,
+    input nb_trk_vec_t    ev_rsp_load,
+    input nb_trk_vec_t    ev_wr_load,
+    input nb_trk_vec_t    ev_mod_load,
+    input nb_trk_vec_t    ev_rd_done,
+    input nb_trk_vec_t    ev_copy_done,
+    input nb_trk_vec_t    ev_dat_done,
+    input nb_trk_vec_t    ev_rsp_fire,
+    input nb_trk_vec_t    ev_wr_done,
+    input nb_trk_vec_t    ev_mod_done,
+    input nb_trk_vec_t    ev_io_done,
+    input nb_trk_vec_t    retire_ok,
+    input nb_trk_vec_t    ack_expect,
+    input nb_core_mask_t  snp_wait                [NB_TRACKERS],
+    input nb_trk_rec_t    rec                     [NB_TRACKERS],
+    input logic           ing_trk_ack_valid,
+    input nb_ack_msg_t    ing_trk_ack,
+    input logic           ing_trk_snp_answer_valid,
+    // Only the tracker and core of an answer are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input nb_snp_answer_t ing_trk_snp_answer
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // A tracker is live from the pass that takes effect until it retires. A
@@ -95,6 +143,89 @@ module nb_trk_props_chk
   for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_life
     a_head_retires :
     assert property (@(posedge clk) disable iff (!rst_n) age_q[t] < AgeLimit);
+  end
+
+  // Step rules of the stage bounds. A tracker keeps asking for a pass, a
+  // request slot or retirement until it is served, gets a new plan, passes
+  // P1 or is put behind another tracker, and an expected CompAck or snoop
+  // answer clears what waits for it.
+  nb_trk_vec_t plan_now;
+  nb_trk_vec_t p1_now;
+  nb_trk_vec_t quiet;
+  nb_core_t    answer_core_q;
+  nb_trk_vec_t ack_now;
+  nb_trk_vec_t answer_now;
+
+  always_comb begin
+    plan_now = '0;
+    if (pipe_trk_upd_valid_p4) plan_now |= nb_trk_decode(1'b1, pipe_trk_upd_id_p4);
+    if (pipe_trk_alloc_valid_p4) plan_now |= nb_trk_decode(1'b1, pipe_trk_alloc_id_p4);
+    for (int t = 0; t < NB_TRACKERS; t++) begin
+      ack_now[t]    = ing_trk_ack_valid && ing_trk_ack.trk == nb_trk_t'(t) && ack_expect[t] &&
+                      rec[t].core == ing_trk_ack.core;
+      answer_now[t] = ing_trk_snp_answer_valid && ing_trk_snp_answer.trk == nb_trk_t'(t) &&
+                      snp_wait[t][ing_trk_snp_answer.core];
+    end
+  end
+
+  assign quiet = ~plan_now & ~ev_release & ~ev_arb_alloc & ~ev_ing_alloc & ~ev_spare_take &
+                 ~ev_p1_link & ~ev_p1_fwd & ~ev_displace & ~ev_p4_block & ~p1_now;
+  assign p1_now = nb_trk_decode(p1_own, p1_id_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) answer_core_q <= '0;
+    else answer_core_q <= ing_trk_snp_answer.core;
+  end
+
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_step
+    a_pass_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pass_req[t] && !ev_grant[t] && !ev_release[t] && !ev_arb_alloc[t] && !ev_ing_alloc[t] &&
+      !ev_spare_take[t] |=> pass_req[t] || waiting[t]);
+
+    a_wake_asks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting[t] && ev_unblock[t] && quiet[t] |=> pass_req[t]);
+
+    a_rd_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_rd[t] && !ev_rd_load[t] && !ev_rd_done[t] && quiet[t] |=> want_rd[t]);
+
+    a_copy_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_copy[t] && !ev_copy_load[t] && !ev_copy_done[t] && quiet[t] |=> want_copy[t]);
+
+    a_dat_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_dat[t] && !ev_dat_load[t] && !ev_dat_done[t] && quiet[t] |=> want_dat[t]);
+
+    a_rsp_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_rsp[t] && !ev_rsp_load[t] && !ev_rsp_fire[t] && quiet[t] |=> want_rsp[t]);
+
+    a_wr_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_wr[t] && !ev_wr_load[t] && !ev_wr_done[t] && quiet[t] |=> want_wr[t]);
+
+    a_mod_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      want_mod[t] && !ev_mod_load[t] && !ev_mod_done[t] && quiet[t] |=> want_mod[t]);
+
+    a_io_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      io_ready[t] && !ev_io_done[t] && quiet[t] |=> io_ready[t]);
+
+    a_retire_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      retire_ok[t] && !retire[t] && !ev_grant[t] && !ev_pin[t] && quiet[t] |=> retire_ok[t]);
+
+    a_ack_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ack_now[t] && !plan_now[t] |=> !ack_expect[t]);
+
+    a_answer_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer_now[t] && !plan_now[t] |=> !snp_wait[t][answer_core_q]);
   end
 
 endmodule
