@@ -4,7 +4,9 @@ Formal proofs
 
 We prove three properties of the slice with SymbiYosys, each on the smallest
 unit that holds it, and check the same three as concurrent assertions in every
-top-level simulation. The proofs run at four trackers (two MSHRs and two
+top-level simulation. The completion bound is proved in parts, as a bound on
+each stage of a tracker's life and a set of step rules that chain the stages
+together. The proofs run at four trackers (two MSHRs and two
 WBBs). The SF proof is on the P3 and P4 logic of the tag pipe at the pnr size
 (``LLC_SETS`` = 256), which is the smallest geometry the interface
 specification allows.
@@ -53,11 +55,30 @@ Properties
        data array.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
      - bounded, 18 steps from reset (``abc bmc3``)
+   * - ``trk_stage``
+     - Under the ready rule of the fair environment, a tracker that asks for a
+       request slot is loaded within ``N`` x ``RESP_MAX`` - 1 cycles (7 over
+       the MSHRs, 15 over all four trackers), a retirement candidate retires
+       within 1 cycle, and every SNP of a plan with at most two targets is
+       sent within 2 x 4 x ``RESP_MAX`` = 32 cycles.
+     - ``nb_trk_slot``, ``nb_trk_rr_pick`` and ``nb_snoop_engine``,
+       ``formal/nb_trk_stage_formal.sv``
+     - ``abc pdr`` (unbounded). Each bound is tight: one cycle less fails.
+   * - ``trk_step``
+     - A CompAck, snoop answer or completion clears the flag that waits for
+       it, a retirement candidate leaves the busy set, and a tracker keeps
+       asking for a pass, a request slot, the modify step, the I/O port or
+       retirement until it is served. The rules hold unless a plan arrives,
+       the tracker passes P1, is put behind another tracker, or is allocated
+       or released in that cycle.
+     - ``nb_trackers``, ``formal/nb_trk_step_formal.sv``
+     - k-induction, depth 6 (``smtbmc yices``), every input free
    * - ``trk_bound``
-     - A tracker that heads its chain retires within ``LIFE_MAX`` = 128 cycles
+     - A tracker that heads its chain retires within ``LIFE_MAX`` = 160 cycles
        of allocation or of being woken, under the fair environment below.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
-     - ``abc pdr`` (unbounded), not decided
+     - the whole property: ``abc pdr``, not decided. In parts: ``trk_stage``
+       and ``trk_step``, summed by hand below.
 
 The first proof covers the decision for every operation, SF and LLC row and
 busy mask that the assumptions allow. It does not cover the P5 write or the
@@ -113,12 +134,88 @@ apart. Time spent waiting in a chain is not counted, because the tracker ahead
 is itself bounded, so a request behind three others retires within
 4 x ``LIFE_MAX`` cycles of its allocation.
 
-``LIFE_MAX`` comes from the longest flows. An atomic that snoops an owner
-needs about 4 cycles to reach P4, up to 36 for its snoops (eight SNPs of four
-trackers share the channel), 12 for a memory read, 8 for the modify step, 12
-for its DAT, 27 for the data pass and 12 for the write, which is 111 cycles.
-A ReadShared that snoops an owner and then runs a cleanup pass comes to about
-110. We round up to 128.
+The stage harness drives each unit with free inputs that keep only its own
+contract. A tracker asks for a slot until it is loaded, a ready is low for
+fewer than ``RESP_MAX`` cycles in a row, and the two P4 ports never load one
+tracker in the same cycle. Plans snoop at most two cores, as in the tracker
+harness. This leaves out plans that snoop more cores, whose SNPs take
+``RESP_MAX`` cycles each in the worst case, so the snoop bound grows with the
+number of targets. The step harness has no assumptions at all.
+
+Completion bound
+================
+
+The whole-lifetime form of ``trk_bound`` is out of reach of ``abc pdr``, so we
+prove the bound in parts. ``trk_stage`` bounds the time a tracker waits for
+the shared units (request slots, the SNP channel, the retirement pick), the
+fair environment bounds the time it waits for everything outside the tracker
+file, and ``trk_step`` shows that a tracker keeps asking until it is served
+and that every completion reaches its flag. The table gives each stage in
+cycles, from the cycle it can start to the cycle the next one can.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 56
+
+   * - Stage
+     - Cycles
+     - Made of
+   * - first pass, allocation at P0 to the plan at P4
+     - 4
+     - the pipe
+   * - snoops, plan to the last answer taken
+     - 40
+     - 32 to send (``trk_stage``), 3 of stall, 3 for the answer, 1 to clear
+   * - memory read or copy
+     - 16
+     - 7 in the MSHR slot (``trk_stage``), 1 to present, 3 of stall, 4 for
+       the completion
+   * - modify step
+     - 8
+     - 4 to load, 4 to finish
+   * - DAT and its CompAck
+     - 20
+     - 16 as for a memory read, 4 for the CompAck
+   * - RSP
+     - 20
+     - 15 in the slot over all trackers (``trk_stage``), 1 to present, 3 of
+       stall, 1 to clear, and 4 more for the CompAck of an UpgradeGrant
+   * - memory write
+     - 24
+     - 15 in the slot, 1 to present, 3 of stall, 4 for the completion, 1 to
+       clear
+   * - bank fill, bank write, I/O release
+     - 4
+     - ``RESP_MAX``
+   * - later pass (cleanup or data pass), end of the work to its plan's work
+     - 28
+     - 1 to ask, 23 to reach P1, 3 to P4, 1 to load the plan
+   * - pinned by a read that forwards from a WBB
+     - 20
+     - 3 to the read's P4, its copy (16), 1 to unpin
+   * - retirement
+     - 4
+     - 1 in the pick (``trk_stage``), 3 P1 lookups of the line
+
+The longest flow is an atomic that snoops an owner which answers without
+data. It needs 4 cycles to reach its plan, 40 for the snoop, 16 for the
+memory read, 8 for the modify step, 20 for its DAT and CompAck, 28 for the
+data pass, 24 for the write and 4 to retire, which is 144 cycles. Every other
+flow of the decision table is shorter (a WriteBack that a read forwards from
+takes at most about 80). We state ``LIFE_MAX`` = 160 to leave a margin,
+because this sum is worked out by hand and not checked by a tool. The earlier
+estimate of 128 cycles did not hold up once each stage had a proved bound,
+mainly because the slots and the SNP channel can make a tracker wait for
+every other tracker.
+
+The sum rests on two rules that are argued here but not proved. A tracker
+that has made its pass is never put behind another tracker again, because a
+tracker created at P4 goes behind the passed members of its chain. Also, a
+retirement candidate waits at most three cycles for P1 lookups of its line,
+one for each other tracker that can link behind it. A lookup that is squashed
+at P1 does not link, and nothing in the fair environment stops squashed
+lookups of the same line from coming back, so this rule is the weakest part
+of the argument.
 
 Results
 =======
@@ -140,12 +237,20 @@ Results
        finished its 18th step after about 460 s of solver time on the loaded
        machine and in 252 s of wall time on a quieter one (``make formal``).
        Deeper steps grew by about three times each.
+   * - ``trk_stage``
+     - PASS, unbounded
+     - STAGE_TIME
+   * - ``trk_step``
+     - PASS, k-induction
+     - STEP_TIME
    * - ``trk_bound``
-     - not decided
-     - ``abc pdr`` stopped at its 900 s limit without a result. The proof is
-       listed in ``formal/known_issues.txt``. A violation needs a trace longer
-       than ``LIFE_MAX``, far past the depth a bounded run reaches, so only an
-       unbounded proof can decide it.
+     - whole form not decided
+     - ``abc pdr`` stopped at its 900 s limit without a result (run with
+       ``LIFE_MAX`` = 128). The whole form is listed in
+       ``formal/known_issues.txt`` and ``make formal FORMAL_KNOWN=skip``, which
+       CI runs, leaves it out. A violation needs a trace longer than
+       ``LIFE_MAX``, far past the depth a bounded run reaches. The parts are
+       decided by ``trk_stage`` and ``trk_step``.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, and two live
@@ -176,6 +281,14 @@ the full tracker count.
    * - ``a_head_retires``
      - ``nb_trk_props_chk``, ``nb_trackers``
      - a tracker at the head of its chain retires within 4,096 cycles
+   * - ``a_pass_held``, ``a_wake_asks``, ``a_rd_held``, ``a_copy_held``,
+       ``a_dat_held``, ``a_rsp_held``, ``a_wr_held``, ``a_mod_held``,
+       ``a_io_held``, ``a_retire_held``
+     - ``nb_trk_props_chk``, ``nb_trackers``
+     - the request rules of ``trk_step``, with the same exceptions
+   * - ``a_ack_taken``, ``a_answer_taken``
+     - ``nb_trk_props_chk``, ``nb_trackers``
+     - an expected CompAck or snoop answer clears what waits for it
 
 The simulation limit is looser than ``LIFE_MAX`` because the testbench's
 memory model and backpressure are not the fair environment of the proof.
@@ -204,7 +317,12 @@ applied only to a copy by ``make formal-faults``.
        missed (``nb_trk_cam``)
      - ``trk_line``
      - FAIL as expected at step 12, 158 s
+   * - ``rr_fixed_priority``
+     - the round-robin pick always starts from the lowest index, so a high
+       index can starve (``nb_trk_rr_pick``)
+     - ``trk_stage``
+     - RR_RESULT
    * - ``ack_ignored``
      - CompAck never reaches the tracker table (``nb_trackers``)
-     - ``trk_bound``
-     - not run, because the proof itself is not decided
+     - ``trk_step``
+     - ACK_RESULT

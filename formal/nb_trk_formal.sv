@@ -16,8 +16,9 @@ module nb_trk_formal
   // many cycles, and a pass request proceeds from P1 within GRANT_MAX
   parameter int unsigned RESP_MAX  = 4,
   parameter int unsigned GRANT_MAX = 24,
-  // Cycles from allocation to retirement of a tracker that heads its chain
-  parameter int unsigned LIFE_MAX  = 128
+  // Cycles from allocation to retirement of a tracker that heads its chain,
+  // the sum of the stage bounds along the longest flow with a margin
+  parameter int unsigned LIFE_MAX  = 160
 ) (
   input logic clk,
 
