@@ -194,13 +194,14 @@ cycles, from the cycle it can start to the cycle the next one can.
      - 20
      - 3 to the read's P4, its copy (16), 1 to unpin
    * - retirement
-     - 4
-     - 1 in the pick (``trk_stage``), 3 P1 lookups of the line
+     - 8
+     - 1 in the pick (``trk_stage``), and up to three P1 lookups of the line
+       before and after it
 
 The longest flow is an atomic that snoops an owner which answers without
 data. It needs 4 cycles to reach its plan, 40 for the snoop, 16 for the
 memory read, 8 for the modify step, 20 for its DAT and CompAck, 28 for the
-data pass, 24 for the write and 4 to retire, which is 144 cycles. Every other
+data pass, 24 for the write and 8 to retire, which is 148 cycles. Every other
 flow of the decision table is shorter (a WriteBack that a read forwards from
 takes at most about 80). We state ``LIFE_MAX`` = 160 to leave a margin,
 because this sum is worked out by hand and not checked by a tool. The earlier
@@ -208,14 +209,19 @@ estimate of 128 cycles did not hold up once each stage had a proved bound,
 mainly because the slots and the SNP channel can make a tracker wait for
 every other tracker.
 
-The sum rests on two rules that are argued here but not proved. A tracker
-that has made its pass is never put behind another tracker again, because a
-tracker created at P4 goes behind the passed members of its chain. Also, a
-retirement candidate waits at most three cycles for P1 lookups of its line,
-one for each other tracker that can link behind it. A lookup that is squashed
-at P1 does not link, and nothing in the fair environment stops squashed
-lookups of the same line from coming back, so this rule is the weakest part
-of the argument.
+The sum rests on two more rules. A tracker that has made its pass is never
+put behind another tracker again, because a tracker created at P4 goes behind
+the passed members of its chain. This is argued here, not proved. The second
+is an assumption that removes real behaviour: a retirement candidate is held
+by P1 lookups of its line for at most three cycles in a row. The tracker file
+holds a candidate for every lookup of its line at P1, squashed or not, and a
+squashed core request stays in its ingress entry and is issued again. With
+set conflicts from other operations in P2 to P5, the lookups can go on for as
+long as the set stays busy, so without the assumption retirement has no
+bound. A bounded run of the tracker harness (``abc bmc3``, 18 steps) found a
+candidate held for four cycles in a row at step 13. ``formal/nb_trk_formal.sv``
+assumes the limit for ``trk_bound`` and asks for the four-cycle hold as a
+cover point of the cover task.
 
 Results
 =======
@@ -229,20 +235,21 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 30 s wall time (``make formal``, otherwise idle machine)
+     - 35 s wall time (``make formal``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
      - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
        proof, so ``make formal`` runs the bounded check. ``abc bmc3``
-       finished its 18th step after about 460 s of solver time on the loaded
-       machine and in 252 s of wall time on a quieter one (``make formal``).
+       finished its 18th step in 357 s of wall time (``make formal``).
        Deeper steps grew by about three times each.
    * - ``trk_stage``
      - PASS, unbounded
-     - STAGE_TIME
+     - 15 s wall time (``make formal``)
    * - ``trk_step``
      - PASS, k-induction
-     - STEP_TIME
+     - 7 s wall time (``make formal``). Depth 6 lets the base case reach a
+       CompAck from reset, so a planted fault fails the proof instead of
+       leaving it undecided.
    * - ``trk_bound``
      - whole form not decided
      - ``abc pdr`` stopped at its 900 s limit without a result (run with
@@ -252,9 +259,17 @@ Results
        ``LIFE_MAX``, far past the depth a bounded run reaches. The parts are
        decided by ``trk_stage`` and ``trk_step``.
 
+The times above come from one run of ``make formal FORMAL_KNOWN=skip``, the
+form CI runs, on a machine shared with other jobs (load about 9 on 8 cores).
+It took 414 s in all, of which ``trk_line`` took 357 s. In the last CI run on
+a clean clone the step took 238 s (``sf_holder`` 19 s, ``trk_line`` 219 s),
+and the two new proofs add about 22 s to that, which stays under the five
+minutes that CI aims at for this step. Under load it does not.
+
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
-back-invalidation, a wake-up after a snooped tracker retires, and two live
-trackers of different lines in one set, to show that the assumptions leave
+back-invalidation, a wake-up after a snooped tracker retires, two live
+trackers of different lines in one set, and a retirement candidate held by
+P1 lookups for four cycles in a row, to show that the assumptions leave
 those events reachable. It has not been run yet, so the harness is not shown
 to be free of over-constrained corners beyond what the planted faults show.
 
@@ -311,18 +326,18 @@ applied only to a copy by ``make formal-faults``.
      - an eviction keeps the evicting core and drops every other holder
        (``nb_decide``)
      - ``sf_holder``
-     - FAIL as expected, 20 s
+     - FAIL as expected, 13 s
    * - ``cam_skips_head``
      - the P1 CAM matches only trackers that are blocked, so a line's head is
        missed (``nb_trk_cam``)
      - ``trk_line``
-     - FAIL as expected at step 12, 158 s
+     - FAIL as expected at step 12, 127 s
    * - ``rr_fixed_priority``
      - the round-robin pick always starts from the lowest index, so a high
        index can starve (``nb_trk_rr_pick``)
      - ``trk_stage``
-     - RR_RESULT
+     - FAIL as expected, 2 s
    * - ``ack_ignored``
      - CompAck never reaches the tracker table (``nb_trackers``)
      - ``trk_step``
-     - ACK_RESULT
+     - FAIL as expected at step 5, 7 s

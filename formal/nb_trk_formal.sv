@@ -958,6 +958,26 @@ module nb_trk_formal
   end
 
   // ---------------------------------------------------------------------
+  // Cycles in a row in which a retirement candidate is held by a P1 lookup
+  // of its line. A squashed lookup is issued again, so nothing else bounds it.
+
+  logic [3:0] retire_hold_q[NT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) retire_hold_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        if (u_dut.retire_ok[t] && u_dut.p1_match[t]) begin
+          if (retire_hold_q[t] != '1) retire_hold_q[t] <= retire_hold_q[t] + 1'b1;
+        end else begin
+          retire_hold_q[t] <= '0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Reachability of the events the proofs rest on
 
 `ifdef NB_COVER
@@ -983,6 +1003,7 @@ module nb_trk_formal
       cover (pipe_trk_alloc_valid_p4 && any_back_inval);
       cover (woke_q && snooped_retire_q);
       cover (live[0] && live[2] && line_q[0] != line_q[2] && set_of(line_q[0]) == set_of(line_q[2]));
+      cover (retire_hold_q[0] == 4'd4);
     end
   end
 `endif
@@ -1088,6 +1109,13 @@ module nb_trk_formal
       assume (work_age_q[t] < RESP_MAX);
     end
     if (p4_tracked) assume (!plan.repass);
+  end
+
+  // Squashed lookups of a retiring tracker's line hold it for at most three
+  // cycles in a row, as many as there are other trackers. The arbiter does
+  // not promise this.
+  always_comb begin
+    for (int t = 0; t < NT; t++) assume (retire_hold_q[t] < 4);
   end
 
   for (genvar t = 0; t < NT; t++) begin : g_bound
