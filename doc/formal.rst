@@ -241,7 +241,11 @@ Results
      - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
        proof, so ``make formal`` runs the bounded check. ``abc bmc3``
        finished its 18th step in 357 s of wall time (``make formal``).
-       Deeper steps grew by about three times each.
+       Deeper steps grew by about three times each. k-induction (``smtbmc
+       yices``, depth 4) fails on start states where the harness's shadow of
+       each tracker disagrees with the tracker table. Asserting that the two
+       agree on busy, line and passed was not enough, and the chain
+       invariants that would close the induction are not written yet.
    * - ``trk_stage``
      - PASS, unbounded
      - 15 s wall time (``make formal``)
@@ -252,8 +256,9 @@ Results
        leaving it undecided.
    * - ``trk_bound``
      - whole form not decided
-     - ``abc pdr`` stopped at its 900 s limit without a result (run with
-       ``LIFE_MAX`` = 128). The whole form is listed in
+     - ``abc pdr`` stopped at its time limit without a result, with
+       ``LIFE_MAX`` = 128 after 900 s and with the current harness after
+       960 s of wall time on the loaded machine. The whole form is listed in
        ``formal/known_issues.txt`` and ``make formal FORMAL_KNOWN=skip``, which
        CI runs, leaves it out. A violation needs a trace longer than
        ``LIFE_MAX``, far past the depth a bounded run reaches. The parts are
