@@ -151,7 +151,9 @@ the shared units (request slots, the SNP channel, the retirement pick), the
 fair environment bounds the time it waits for everything outside the tracker
 file, and ``trk_step`` shows that a tracker keeps asking until it is served
 and that every completion reaches its flag. The table gives each stage in
-cycles, from the cycle it can start to the cycle the next one can.
+cycles, from the cycle it can start to the cycle the next one can. A ready
+that is low for three cycles gives 4 cycles to fire, and an answer owed for
+three cycles arrives in the fourth.
 
 .. list-table::
    :header-rows: 1
@@ -164,12 +166,13 @@ cycles, from the cycle it can start to the cycle the next one can.
      - 4
      - the pipe
    * - snoops, plan to the last answer taken
-     - 40
-     - 32 to send (``trk_stage``), 3 of stall, 3 for the answer, 1 to clear
+     - 41
+     - 1 to load the engine, 31 more to send the last SNP (32 in all,
+       ``trk_stage``), 4 to fire it, 4 for the answer, 1 to clear
    * - memory read or copy
      - 16
-     - 7 in the MSHR slot (``trk_stage``), 1 to present, 3 of stall, 4 for
-       the completion
+     - 7 in the MSHR slot (``trk_stage``), 4 to fire, 4 for the completion,
+       1 to clear
    * - modify step
      - 8
      - 4 to load, 4 to finish
@@ -178,12 +181,11 @@ cycles, from the cycle it can start to the cycle the next one can.
      - 16 as for a memory read, 4 for the CompAck
    * - RSP
      - 20
-     - 15 in the slot over all trackers (``trk_stage``), 1 to present, 3 of
-       stall, 1 to clear, and 4 more for the CompAck of an UpgradeGrant
+     - 15 in the slot over all trackers (``trk_stage``), 4 to fire, 1 to
+       clear, and 4 more for the CompAck of an UpgradeGrant
    * - memory write
      - 24
-     - 15 in the slot, 1 to present, 3 of stall, 4 for the completion, 1 to
-       clear
+     - 15 in the slot, 4 to fire, 4 for the completion, 1 to clear
    * - bank fill, bank write, I/O release
      - 4
      - ``RESP_MAX``
@@ -199,9 +201,9 @@ cycles, from the cycle it can start to the cycle the next one can.
        before and after it
 
 The longest flow is an atomic that snoops an owner which answers without
-data. It needs 4 cycles to reach its plan, 40 for the snoop, 16 for the
+data. It needs 4 cycles to reach its plan, 41 for the snoop, 16 for the
 memory read, 8 for the modify step, 20 for its DAT and CompAck, 28 for the
-data pass, 24 for the write and 8 to retire, which is 148 cycles. Every other
+data pass, 24 for the write and 8 to retire, which is 149 cycles. Every other
 flow of the decision table is shorter (a WriteBack that a read forwards from
 takes at most about 80). We state ``LIFE_MAX`` = 160 to leave a margin,
 because this sum is worked out by hand and not checked by a tool. The earlier
