@@ -237,12 +237,12 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 35 s wall time (``make formal``)
+     - 24 s wall time (``make formal``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
      - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
        proof, so ``make formal`` runs the bounded check. ``abc bmc3``
-       finished its 18th step in 357 s of wall time (``make formal``).
+       finished its 18th step in 216 s of wall time (``make formal``).
        Deeper steps grew by about three times each. k-induction (``smtbmc
        yices``, depth 4) fails on start states where the harness's shadow of
        each tracker disagrees with the tracker table. Asserting that the two
@@ -250,10 +250,10 @@ Results
        invariants that would close the induction are not written yet.
    * - ``trk_stage``
      - PASS, unbounded
-     - 15 s wall time (``make formal``)
+     - 11 s wall time (``make formal``)
    * - ``trk_step``
      - PASS, k-induction
-     - 7 s wall time (``make formal``). Depth 6 lets the base case reach a
+     - 4 s wall time (``make formal``). Depth 6 lets the base case reach a
        CompAck from reset, so a planted fault fails the proof instead of
        leaving it undecided.
    * - ``trk_bound``
@@ -266,12 +266,11 @@ Results
        ``LIFE_MAX``, far past the depth a bounded run reaches. The parts are
        decided by ``trk_stage`` and ``trk_step``.
 
-The times above come from one run of ``make formal FORMAL_KNOWN=skip``, the
-form CI runs, on a machine shared with other jobs (load about 9 on 8 cores).
-It took 414 s in all, of which ``trk_line`` took 357 s. In the last CI run on
-a clean clone the step took 238 s (``sf_holder`` 19 s, ``trk_line`` 219 s),
-and the two new proofs add about 22 s to that, which stays under the five
-minutes that CI aims at for this step. Under load it does not.
+The times above come from a run of ``make formal FORMAL_KNOWN=skip``, the
+form CI runs, on a machine shared with other jobs. It took 256 s in all,
+under the five minutes that CI aims at for this step. An earlier run of the
+same target under heavier load took 414 s (``trk_line`` 357 s), so the step
+can pass five minutes on a busy machine.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
