@@ -332,12 +332,12 @@ applied only to a copy by ``make formal-faults``.
      - an eviction keeps the evicting core and drops every other holder
        (``nb_decide``)
      - ``sf_holder``
-     - FAIL as expected, 13 s
+     - FAIL as expected, 15 s
    * - ``cam_skips_head``
      - the P1 CAM matches only trackers that are blocked, so a line's head is
        missed (``nb_trk_cam``)
      - ``trk_line``
-     - FAIL as expected at step 12, 127 s
+     - FAIL as expected at step 12, 80 s
    * - ``rr_fixed_priority``
      - the round-robin pick always starts from the lowest index, so a high
        index can starve (``nb_trk_rr_pick``)
@@ -346,4 +346,4 @@ applied only to a copy by ``make formal-faults``.
    * - ``ack_ignored``
      - CompAck never reaches the tracker table (``nb_trackers``)
      - ``trk_step``
-     - FAIL as expected at step 5, 7 s
+     - FAIL as expected at step 5, 6 s
