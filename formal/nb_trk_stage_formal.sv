@@ -1,9 +1,7 @@
 // Stage bounds of the request slots, the retirement pick and the snoop engine
 //
-// Each unit is driven by free inputs that keep its own contract: a tracker
-// asks until its request is loaded, and a ready is low for fewer than
-// RESP_MAX cycles in a row. Every tracker's wait is counted and held below
-// the stage's bound, which is derived from RESP_MAX and the tracker count.
+// Each unit sees free inputs that keep only its own contract, and every
+// tracker's wait is counted against the stage's bound.
 
 module nb_trk_stage_formal
   import nb_pkg::*;

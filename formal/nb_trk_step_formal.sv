@@ -1,9 +1,7 @@
 // Step rules of the tracker file at four trackers, for any input sequence
 //
 // Every input is free, so each rule holds whatever the pipe and the units
-// around it do. A completion clears the flag that waits for it, and a
-// tracker keeps asking for a pass, a request slot or retirement until it is
-// served, a new plan arrives or it is blocked behind another tracker.
+// around it do.
 
 module nb_trk_step_formal
   import nb_pkg::*;
