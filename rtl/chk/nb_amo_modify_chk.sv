@@ -42,6 +42,12 @@ module nb_amo_modify_chk
       alu_lb_wr
   ));
 
+  // The ALU has three stages and no stall, so every result follows its beat
+  // by exactly three cycles
+  assert property (@(posedge clk) disable iff (!rst_n) u_alu.out_valid |-> $past(
+      u_alu.in_valid, 3
+  ));
+
   // The write-back FIFO never overflows: room is held from the read on
   assert property (@(posedge clk) disable iff (!rst_n)
     !(u_out_fifo.full && u_alu.out_valid && !(alu_lb_wr_valid && lb_alu_wr_ready)));
