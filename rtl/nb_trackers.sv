@@ -315,7 +315,9 @@ module nb_trackers
   // ---------------------------------------------------------------------
   // Retirement: one MSHR and one WBB per cycle. A tracker whose line is
   // looked up at P1 waits one cycle, so a chain never gains a member behind
-  // a tracker that is leaving.
+  // a tracker that is leaving. A squashed lookup joins no chain and does not
+  // hold it, because squashed requests come back and would otherwise keep a
+  // tracker from retiring for as long as its set stays busy.
 
   nb_trk_vec_t        retire_cand;
   nb_mshr_vec_t       retire_mshr;
@@ -327,7 +329,7 @@ module nb_trackers
   logic         [1:0] retire_hist_q;
   logic               retire_recent;
 
-  assign retire_cand = retire_ok & ~p1_match;
+  assign retire_cand = retire_ok & ~(p1_squash ? '0 : p1_match);
 
   nb_trk_rr_pick #(
       .N(NB_MSHRS)

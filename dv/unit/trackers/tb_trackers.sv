@@ -584,6 +584,7 @@ module tb_trackers;
   int            displace_total;
   int            behind_total;
   int            stale_total;
+  int            squash_retire_total;
   int            front_retire_total;
   int            rearm_total;
   int            retry_total;
@@ -1580,7 +1581,8 @@ module tb_trackers;
     wr_load        = u_dut.ev_wr_load;
     rd_load        = u_dut.ev_rd_load;
     copy_load      = u_dut.ev_copy_load;
-    p1_line        = pipe[1].valid ? md.index_of(pipe[1].line) : -1;
+    // A squashed lookup joins no chain, so it holds nobody back
+    p1_line        = (pipe[1].valid && p1_outcome_now != NB_P1_SQUASH) ? md.index_of(pipe[1].line) : -1;
     any_retire_now = 1'b0;
     exp_dat_valid  = trk_egr_dat_valid && !egr_trk_dat_ready;
     exp_rsp_valid  = trk_egr_rsp_valid && !egr_trk_rsp_ready;
@@ -1610,6 +1612,10 @@ module tb_trackers;
                       ));
       end
       if (retire_vec[t]) any_retire_now = 1'b1;
+      if (retire_vec[t] && pipe[1].valid && p1_outcome_now == NB_P1_SQUASH && t != pipe[1].trk &&
+          md.index_of(md.m[t].rec.line) == md.index_of(pipe[1].line)) begin
+        squash_retire_total++;
+      end
       md.m[t].ok_age = (ok && !retire_vec[t]) ? md.m[t].ok_age + 1 : 0;
       if (md.m[t].ok_age == 200) begin
         tb_util::fail($sformatf("tracker %0d could retire for 200 cycles", t));
@@ -2469,6 +2475,7 @@ module tb_trackers;
     displace_total     = 0;
     behind_total       = 0;
     stale_total        = 0;
+    squash_retire_total = 0;
     front_retire_total = 0;
     rearm_total        = 0;
     retry_total        = 0;
@@ -2500,8 +2507,10 @@ module tb_trackers;
              rearm_total, snps_sent, front_retire_total);
     $display("P4 insertions behind passed trackers %0d, stale re-passes %0d", behind_total,
              stale_total);
+    $display("retirements beside a squashed P1 lookup of the line %0d", squash_retire_total);
     if (fwd_total == 0 || link_total == 0 || displace_total == 0 || cleanup_passes == 0 ||
-        retry_total == 0 || rearm_total == 0 || front_retire_total == 0 || behind_total == 0) begin
+        retry_total == 0 || rearm_total == 0 || front_retire_total == 0 || behind_total == 0 ||
+        squash_retire_total == 0) begin
       tb_util::fail("the random streams missed a case they are meant to reach");
     end
     finish_test();
