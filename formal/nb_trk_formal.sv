@@ -959,7 +959,8 @@ module nb_trk_formal
 
   // ---------------------------------------------------------------------
   // Cycles in a row in which a retirement candidate is held by a P1 lookup
-  // of its line. A squashed lookup is issued again, so nothing else bounds it.
+  // of its line. Only a lookup that links or forwards holds it, and each of
+  // those puts another tracker into the chain.
 
   logic [3:0] retire_hold_q[NT];
 
@@ -968,7 +969,7 @@ module nb_trk_formal
       for (int t = 0; t < NT; t++) retire_hold_q[t] <= '0;
     end else begin
       for (int t = 0; t < NT; t++) begin
-        if (u_dut.retire_ok[t] && u_dut.p1_match[t]) begin
+        if (u_dut.retire_ok[t] && u_dut.p1_match[t] && !u_dut.p1_squash) begin
           if (retire_hold_q[t] != '1) retire_hold_q[t] <= retire_hold_q[t] + 1'b1;
         end else begin
           retire_hold_q[t] <= '0;
@@ -1003,7 +1004,7 @@ module nb_trk_formal
       cover (pipe_trk_alloc_valid_p4 && any_back_inval);
       cover (woke_q && snooped_retire_q);
       cover (live[0] && live[2] && line_q[0] != line_q[2] && set_of(line_q[0]) == set_of(line_q[2]));
-      cover (retire_hold_q[0] == 4'd4);
+      cover (retire_hold_q[0] == 4'd3);
     end
   end
 `endif
@@ -1025,6 +1026,11 @@ module nb_trk_formal
 
   always_ff @(posedge clk) begin
     if (rst_n) assert (!line_shared);
+  end
+
+  // Retirement hold, at most one cycle per other tracker
+  always_comb begin
+    for (int t = 0; t < NT; t++) assert (retire_hold_q[t] < NT);
   end
 `endif
 
@@ -1111,11 +1117,12 @@ module nb_trk_formal
     if (p4_tracked) assume (!plan.repass);
   end
 
-  // Squashed lookups of a retiring tracker's line hold it for at most three
-  // cycles in a row, as many as there are other trackers. The arbiter does
-  // not promise this.
+  // Lookups that link or forward hold a retiring tracker for at most one
+  // cycle per other tracker, because each puts one more tracker into its
+  // chain. The line run asserts this to its depth, and the bound takes it
+  // as given.
   always_comb begin
-    for (int t = 0; t < NT; t++) assume (retire_hold_q[t] < 4);
+    for (int t = 0; t < NT; t++) assume (retire_hold_q[t] < NT);
   end
 
   for (genvar t = 0; t < NT; t++) begin : g_bound
