@@ -214,16 +214,15 @@ every other tracker.
 The sum rests on two more rules. A tracker that has made its pass is never
 put behind another tracker again, because a tracker created at P4 goes behind
 the passed members of its chain. This is argued here, not proved. The second
-is an assumption that removes real behaviour: a retirement candidate is held
-by P1 lookups of its line for at most three cycles in a row. The tracker file
-holds a candidate for every lookup of its line at P1, squashed or not, and a
-squashed core request stays in its ingress entry and is issued again. With
-set conflicts from other operations in P2 to P5, the lookups can go on for as
-long as the set stays busy, so without the assumption retirement has no
-bound. A bounded run of the tracker harness (``abc bmc3``, 18 steps) found a
-candidate held for four cycles in a row at step 13. ``formal/nb_trk_formal.sv``
-assumes the limit for ``trk_bound`` and asks for the four-cycle hold as a
-cover point of the cover task.
+is that a retirement candidate is held by P1 lookups of its line for at most
+three cycles in a row at four trackers. The tracker file holds a candidate
+only for a lookup that links or forwards, because only those put a tracker
+into its chain, and each of them takes one more of the other trackers. A
+squashed lookup does not hold it, since a squashed core request is issued
+again and could otherwise hold retirement for as long as the set stays busy.
+A bounded run of the tracker harness found exactly that (a candidate held for
+four cycles in a row at step 13) before the tracker file was changed.
+``trk_bound`` assumes the limit, and ``trk_line`` asserts it to its depth.
 
 Results
 =======
