@@ -292,6 +292,8 @@ module nb_decide
     maint_result      = '0;
     maint_result.kind = op.maint_kind;
     maint_result.busy = (sw_take && sw_busy) || sw_wait;
+    maint_result.index = sf_set;
+    maint_result.way   = sw_way;
     for (int way = 0; way < NB_SF_WAYS; way++) begin
       maint_result.sf_valid[way] = sf_row[way].valid;
       maint_result.sf_busy[way]  = sf_busy[way];

@@ -13,3 +13,4 @@ rtl/chk/nb_io_port_chk.sv
 rtl/chk/nb_learn_chk.sv
 rtl/chk/nb_trk_props_chk.sv
 rtl/chk/nb_sf_holder_chk.sv
+rtl/chk/nb_maint_chk.sv

@@ -330,6 +330,7 @@ module nb_llc_slice
   nb_part_mask_t  maint_pipe_reclaim_part;
   logic           maint_pipe_recount_start;
   logic           maint_pipe_recount_commit;
+  nb_maint_defer_list_t maint_pipe_defer;
 
   // I/O port and modify step
   logic            io_arb_valid;
@@ -590,6 +591,7 @@ module nb_llc_slice
     .maint_pipe_reclaim_part(maint_pipe_reclaim_part),
     .maint_pipe_recount_start(maint_pipe_recount_start),
     .maint_pipe_recount_commit(maint_pipe_recount_commit),
+    .maint_pipe_defer       (maint_pipe_defer),
     .trk_arb_mshr_free      (trk_arb_mshr_free),
     .pipe_trk_alloc_valid_p4(pipe_trk_alloc_valid_p4),
     .pipe_trk_alloc_id_p4   (pipe_trk_alloc_id_p4),
@@ -717,6 +719,7 @@ module nb_llc_slice
     .maint_pipe_reclaim_part  (maint_pipe_reclaim_part),
     .maint_pipe_recount_start (maint_pipe_recount_start),
     .maint_pipe_recount_commit(maint_pipe_recount_commit),
+    .maint_pipe_defer         (maint_pipe_defer),
     .pipe_maint_valid_p5      (pipe_maint_valid_p5),
     .pipe_maint_p5            (pipe_maint_p5)
   );

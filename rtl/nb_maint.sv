@@ -3,9 +3,10 @@
 //
 // A job is a walk that issues one pass per slot on the arbiter's maintenance
 // input. Line passes take an MSHR and act coherently, set/way passes act on
-// one LLC way and send a dirty line out through a spare WBB. A way that
-// belongs to an operation in progress is reported back from P4, and the walk
-// is then repeated until one finds nothing busy. A job that wrote memory ends
+// one LLC way and send a dirty line out through a spare WBB. A way (or SF set)
+// that belongs to an operation in progress is reported back from P4 and put
+// in a small queue, which the walk revisits after its sweep, or earlier when
+// the queue could fill. A job that wrote memory ends
 // only when every write it caused has its B, which we learn by watching the
 // AXI write IDs in flight when the job's own trackers have all retired.
 
@@ -51,6 +52,7 @@ module nb_maint
   output nb_part_mask_t  maint_pipe_reclaim_part,
   output logic           maint_pipe_recount_start,
   output logic           maint_pipe_recount_commit,
+  output nb_maint_defer_list_t maint_pipe_defer,
 
   // Trackers of our passes
   input logic        trk_arb_mshr_free[NB_MSHRS],
@@ -170,6 +172,31 @@ module nb_maint
   logic                      own_idle;
   logic                      drain_done;
   logic                      drain_start;
+  logic                      walk_job;
+  logic                      llc_walk;
+  logic                      settled;
+  logic                      sweep_end;
+  logic                      revisit;
+  logic                      cand_revisit_q;
+  logic                      issued_revisit_q;
+
+  // Deferred ways and SF sets
+  localparam int unsigned DeferW = $clog2(NB_MAINT_DEFER);
+  localparam int unsigned DeferCountW = DeferW + 2;
+
+  logic [NB_MAINT_DEFER-1:0]            defer_valid_q;
+  logic [NB_MAINT_DEFER-1:0][SlotW-1:0] defer_slot_q;
+  logic [DeferW-1:0]                    defer_head_q;
+  logic [DeferW-1:0]                    defer_tail_q;
+  logic [DeferW:0]                      defer_count_q;
+  logic [DeferCountW-1:0]               defer_claims;
+  logic                                 defer_room;
+  logic                                 defer_any;
+  logic                                 defer_push;
+  logic                                 defer_pop;
+  logic [SlotW-1:0]                     defer_push_slot;
+  logic [SlotW-1:0]                     defer_head_slot;
+  logic                                 report_busy;
 
   // Our result at P1
   logic p1_mine;
@@ -207,6 +234,12 @@ module nb_maint
   assign range_end = cursor_q > cmd_q.last;
   assign mshr_room = mshr_count_q < reg_maint_mshr_cap;
 
+  // Revisit a deferred way once the sweep is over, or before the passes that
+  // could still be deferred outnumber the free queue entries
+  assign walk_job  = (job_q == JOB_FLUSH) || (job_q == JOB_RECLAIM);
+  assign sweep_end = sf_phase_q ? sf_set_q[SfSetW] : slot_end;
+  assign revisit   = walk_job && (step_q == STEP_ISSUE) && defer_any && (sweep_end || !defer_room);
+
   always_comb begin
     pass      = '0;
     pass.op   = NB_OP_MAINT_SETWAY;
@@ -232,7 +265,11 @@ module nb_maint
         if (!sf_phase_q) begin
           pass.kind  = NB_MAINT_FLUSH_LLC;
           pass.spare = 1'b1;
-          pass_due   = (step_q == STEP_ISSUE) && !slot_end;
+          if (revisit) begin
+            pass.line = nb_line_addr_t'(defer_head_slot[LlcSetW-1:0]);
+            pass.way  = defer_head_slot[SlotW-1:LlcSetW];
+          end
+          pass_due = revisit || ((step_q == STEP_ISSUE) && !slot_end && defer_room);
         end else if (step_q == STEP_SF_LINES) begin
           pass.op    = NB_OP_MAINT_LINE;
           pass.kind  = NB_MAINT_CLEAN_INVAL;
@@ -241,14 +278,19 @@ module nb_maint
           pass_due   = sf_any && mshr_room;
         end else begin
           pass.kind = NB_MAINT_SF_PROBE;
-          pass.line = nb_line_addr_t'(sf_set_q[SfSetW-1:0]);
-          pass_due  = (step_q == STEP_ISSUE) && !sf_set_q[SfSetW];
+          pass.line = revisit ? nb_line_addr_t'(defer_head_slot[SfSetW-1:0]) :
+                                nb_line_addr_t'(sf_set_q[SfSetW-1:0]);
+          pass_due  = revisit || ((step_q == STEP_ISSUE) && !sf_set_q[SfSetW] && defer_room);
         end
       end
       JOB_RECLAIM: begin
         pass.kind  = NB_MAINT_RECLAIM;
         pass.spare = 1'b1;
-        pass_due   = (step_q == STEP_ISSUE) && !slot_end;
+        if (revisit) begin
+          pass.line = nb_line_addr_t'(defer_head_slot[LlcSetW-1:0]);
+          pass.way  = defer_head_slot[SlotW-1:LlcSetW];
+        end
+        pass_due = revisit || ((step_q == STEP_ISSUE) && !slot_end && defer_room);
       end
       JOB_DAMAGE: begin
         pass.kind = NB_MAINT_DAMAGE_CLEAR;
@@ -263,12 +305,18 @@ module nb_maint
   // the pass's P1 result is known
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass_valid_q   <= 1'b0;
-      maint_arb_pass <= '0;
+      pass_valid_q     <= 1'b0;
+      maint_arb_pass   <= '0;
+      cand_revisit_q   <= 1'b0;
+      issued_revisit_q <= 1'b0;
     end else begin
       pass_valid_q <= pass_due && !wait_p1_q && !arb_maint_issue_p0 && !p1_mine &&
                       (job_q != JOB_IDLE) && !job_start;
-      if (pass_due) maint_arb_pass <= pass;
+      if (pass_due) begin
+        maint_arb_pass <= pass;
+        cand_revisit_q <= revisit;
+      end
+      if (arb_maint_issue_p0) issued_revisit_q <= cand_revisit_q;
     end
   end
 
@@ -321,13 +369,16 @@ module nb_maint
         sf_set_q   <= '0;
         sf_todo_q  <= '0;
       end else begin
-        if (llc_feedback_busy) rewalk_q <= 1'b1;
+        if (llc_feedback_busy && (job_q == JOB_SETWAY)) rewalk_q <= 1'b1;
 
         unique case (step_q)
           STEP_ISSUE: begin
             if (advance) begin
-              cursor_q <= cursor_q + 1'b1;
-              slot_q   <= slot_q + 1'b1;
+              if (!issued_revisit_q) begin
+                cursor_q <= cursor_q + 1'b1;
+                slot_q   <= slot_q + 1'b1;
+                if ((job_q == JOB_FLUSH) && sf_phase_q) sf_set_q <= sf_set_q + 1'b1;
+              end
               if ((job_q == JOB_FLUSH) && sf_phase_q) step_q <= STEP_SF_WAIT;
               if (job_q == JOB_DAMAGE) sf_set_q <= sf_set_q + 1'b1;
               if (job_q == JOB_SETWAY) step_q <= STEP_SETTLE;
@@ -336,10 +387,7 @@ module nb_maint
               unique case (job_q)
                 JOB_RANGE: if (range_end) step_q <= STEP_DRAIN;
                 JOB_DAMAGE: step_q <= STEP_SETTLE;
-                JOB_FLUSH, JOB_RECLAIM: begin
-                  if (!sf_phase_q && slot_end) step_q <= STEP_SETTLE;
-                  if (sf_phase_q && sf_set_q[SfSetW]) step_q <= STEP_SETTLE;
-                end
+                JOB_FLUSH, JOB_RECLAIM: if (sweep_end && !defer_any) step_q <= STEP_SETTLE;
                 default: ;
               endcase
             end
@@ -348,9 +396,7 @@ module nb_maint
           STEP_SF_WAIT: begin
             if (sf_feedback) begin
               sf_todo_q <= pipe_maint_p5.sf_valid & ~pipe_maint_p5.sf_busy;
-              if ((pipe_maint_p5.sf_valid & pipe_maint_p5.sf_busy) != '0) rewalk_q <= 1'b1;
-              sf_set_q <= sf_set_q + 1'b1;
-              step_q   <= STEP_SF_LINES;
+              step_q    <= STEP_SF_LINES;
             end
           end
 
@@ -359,17 +405,15 @@ module nb_maint
             if (!sf_any && !wait_p1_q && !p1_mine) step_q <= STEP_ISSUE;
           end
 
-          // Every report of the walk is in; repeat it if a way was busy
+          // Every report of the walk is in. A set/way command repeats its
+          // pass while the way is busy, a walk revisits its queue.
           STEP_SETTLE: begin
             if ((in_flight_q == '0) && !pipe_maint_valid_p5) begin
               if (job_q == JOB_SETWAY) begin
                 step_q <= rewalk_q ? STEP_ISSUE : STEP_DRAIN;
                 rewalk_q <= 1'b0;
-              end else if (rewalk_q) begin
-                rewalk_q <= 1'b0;
-                step_q   <= STEP_ISSUE;
-                if (sf_phase_q) sf_set_q <= '0;
-                else slot_q <= '0;
+              end else if (defer_any) begin
+                step_q <= STEP_ISSUE;
               end else if ((job_q == JOB_FLUSH) && !sf_phase_q) begin
                 sf_phase_q <= 1'b1;
                 step_q     <= STEP_ISSUE;
@@ -392,6 +436,66 @@ module nb_maint
         endcase
       end
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deferred ways and SF sets
+  // ---------------------------------------------------------------------------
+
+  // An entry holds {way, set} in the LLC walk and the SF set in the SF walk.
+  // A revisit leaves the queue when its pass proceeds from P1. From then
+  // until its own report no other pass on the set can reach P4, so the
+  // recount never misses an entry.
+
+  assign report_busy = (pipe_maint_p5.kind == NB_MAINT_SF_PROBE) ?
+                       ((pipe_maint_p5.sf_valid & pipe_maint_p5.sf_busy) != '0) :
+                       pipe_maint_p5.busy;
+  assign defer_push  = walk_job && pipe_maint_valid_p5 && report_busy;
+  assign defer_pop   = advance && issued_revisit_q && (step_q == STEP_ISSUE);
+  assign defer_any   = defer_count_q != '0;
+  assign defer_head_slot = defer_slot_q[defer_head_q];
+
+  always_comb begin
+    if (pipe_maint_p5.kind == NB_MAINT_SF_PROBE) begin
+      defer_push_slot = SlotW'(pipe_maint_p5.index[SfSetW-1:0]);
+    end else begin
+      defer_push_slot = {pipe_maint_p5.way, pipe_maint_p5.index[LlcSetW-1:0]};
+    end
+  end
+
+  // Every pass issued and not yet reported may still be deferred
+  assign defer_claims = DeferCountW'(defer_count_q) + DeferCountW'(in_flight_q) +
+                        DeferCountW'(wait_p1_q);
+  assign defer_room   = defer_claims < DeferCountW'(NB_MAINT_DEFER);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_valid_q <= '0;
+      defer_head_q  <= '0;
+      defer_tail_q  <= '0;
+      defer_count_q <= '0;
+    end else begin
+      if (defer_pop) begin
+        defer_valid_q[defer_head_q] <= 1'b0;
+        defer_head_q                <= defer_head_q + 1'b1;
+      end
+      if (defer_push) begin
+        defer_valid_q[defer_tail_q] <= 1'b1;
+        defer_tail_q                <= defer_tail_q + 1'b1;
+      end
+      defer_count_q <= defer_count_q + (DeferW + 1)'(defer_push) - (DeferW + 1)'(defer_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defer_push) defer_slot_q[defer_tail_q] <= defer_push_slot;
+  end
+
+  // Deferred LLC ways stay out of the recount until the walk comes back
+  for (genvar entry = 0; entry < NB_MAINT_DEFER; entry++) begin : g_defer
+    assign maint_pipe_defer[entry].valid = defer_valid_q[entry] && llc_walk;
+    assign maint_pipe_defer[entry].way   = defer_slot_q[entry][SlotW-1:LlcSetW];
+    assign maint_pipe_defer[entry].set   = nb_llc_set_t'(defer_slot_q[entry][LlcSetW-1:0]);
   end
 
   // ---------------------------------------------------------------------------
@@ -519,18 +623,15 @@ module nb_maint
 
   assign maint_pipe_flush_active = maint_reg_flush_busy;
 
-  // Every LLC walk recounts the occupancies, and one that ends without a
-  // busy way replaces them
-  logic llc_walk;
-  logic settled;
+  // Every LLC walk recounts the occupancies, and replaces them once its
+  // queue of deferred ways is empty
 
   assign llc_walk = ((job_q == JOB_FLUSH) && !sf_phase_q) || (job_q == JOB_RECLAIM);
   assign settled  = (step_q == STEP_SETTLE) && (in_flight_q == '0) && !pipe_maint_valid_p5;
 
-  assign maint_pipe_recount_start  = (job_start && ((job_next == JOB_FLUSH) ||
-                                                    (job_next == JOB_RECLAIM))) ||
-                                     (settled && llc_walk && rewalk_q);
-  assign maint_pipe_recount_commit = settled && llc_walk && !rewalk_q;
+  assign maint_pipe_recount_start  = job_start && ((job_next == JOB_FLUSH) ||
+                                                   (job_next == JOB_RECLAIM));
+  assign maint_pipe_recount_commit = settled && llc_walk && !defer_any;
   assign maint_pipe_reclaim_part = (job_q == JOB_RECLAIM) ? reclaim_now_q : '0;
 
 endmodule

@@ -36,14 +36,28 @@ package nb_maint_pkg;
     logic            spare;
   } nb_maint_pass_t;
 
-  // What P4 tells the engine about a set/way pass
+  // What P4 tells the engine about a set/way pass. The index is the LLC set
+  // of a way pass or the SF set of a probe.
   typedef struct packed {
     nb_maint_kind_e                    kind;
     logic                              busy;
+    nb_sf_set_t                        index;
+    nb_llc_way_t                       way;
     logic [NB_SF_WAYS-1:0]             sf_valid;
     logic [NB_SF_WAYS-1:0]             sf_busy;
     logic [NB_SF_WAYS-1:0][NB_LINE_ADDR_W-1:0] sf_line;
   } nb_maint_p4_t;
+
+  // Ways an LLC walk found busy and will come back to
+  localparam int unsigned NB_MAINT_DEFER = 8;
+
+  typedef struct packed {
+    logic        valid;
+    nb_llc_way_t way;
+    nb_llc_set_t set;
+  } nb_maint_defer_t;
+
+  typedef nb_maint_defer_t [NB_MAINT_DEFER-1:0] nb_maint_defer_list_t;
 
   // Occupancy change of one pass: at most one line enters and one leaves
   typedef struct packed {

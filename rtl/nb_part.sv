@@ -42,10 +42,12 @@ module nb_part
 
   // Recount by an LLC walk
   input logic        p4_walk,
+  input logic        p4_walk_busy,
   input nb_llc_way_t p4_walk_way,
   input nb_llc_set_t p4_set,
   input logic        recount_start,
   input logic        recount_commit,
+  input nb_maint_defer_list_t walk_defer,
 
   // Reclaim test of the line a walk pass visits
   input  nb_part_t p3_walk_part,
@@ -203,7 +205,8 @@ module nb_part
   // the line it leaves in its way. Any other change counts only in a slot
   // the walk has passed, since the walk will see the others. A pass on the
   // same set as a walk pass is never in the pipe with it, so comparing in P4
-  // is exact.
+  // is exact. A busy way the walk leaves to revisit adds nothing, and changes
+  // in it are ignored until the revisit, which counts like a first visit.
   localparam int unsigned SlotW = NB_LLC_WAY_W + NB_LLC_SET_W;
 
   logic [SlotW:0] walk_next_q;
@@ -211,17 +214,39 @@ module nb_part
   nb_occ_evt_t    shadow_event_q;
   nb_part_count_t shadow_q[NB_PARTS];
 
+  logic enter_deferred;
+  logic leave_deferred;
+  logic walk_ahead;
+
+  always_comb begin
+    enter_deferred = 1'b0;
+    leave_deferred = 1'b0;
+    for (int entry = 0; entry < NB_MAINT_DEFER; entry++) begin
+      if (walk_defer[entry].valid && (walk_defer[entry].set == p4_set)) begin
+        if (walk_defer[entry].way == enter_way) enter_deferred = 1'b1;
+        if (walk_defer[entry].way == leave_way) leave_deferred = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     shadow_event_p4 = '0;
     if (p4_valid && p4_walk) begin
-      shadow_event_p4.inc      = p4_llc_new[p4_walk_way].valid;
+      shadow_event_p4.inc      = p4_llc_new[p4_walk_way].valid && !p4_walk_busy;
       shadow_event_p4.inc_part = p4_llc_new[p4_walk_way].part;
     end else begin
       shadow_event_p4 = event_p4;
-      if ({1'b0, enter_way, p4_set} >= walk_next_q) shadow_event_p4.inc = 1'b0;
-      if ({1'b0, leave_way, p4_set} >= walk_next_q) shadow_event_p4.dec = 1'b0;
+      if (({1'b0, enter_way, p4_set} >= walk_next_q) || enter_deferred) begin
+        shadow_event_p4.inc = 1'b0;
+      end
+      if (({1'b0, leave_way, p4_set} >= walk_next_q) || leave_deferred) begin
+        shadow_event_p4.dec = 1'b0;
+      end
     end
   end
+
+  // A revisit lies behind the sweep and leaves the walk position alone
+  assign walk_ahead = {1'b0, p4_walk_way, p4_set} >= walk_next_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -231,7 +256,7 @@ module nb_part
       walk_next_q    <= '0;
       shadow_event_q <= '0;
     end else begin
-      if (p4_valid && p4_walk) walk_next_q <= {1'b0, p4_walk_way, p4_set} + 1'b1;
+      if (p4_valid && p4_walk && walk_ahead) walk_next_q <= {1'b0, p4_walk_way, p4_set} + 1'b1;
       shadow_event_q <= shadow_event_p4;
     end
   end

@@ -70,6 +70,7 @@ module nb_tag_pipe
   input  nb_part_mask_t  maint_pipe_reclaim_part,
   input  logic           maint_pipe_recount_start,
   input  logic           maint_pipe_recount_commit,
+  input  nb_maint_defer_list_t maint_pipe_defer,
   output logic           pipe_maint_valid_p5,
   output nb_maint_p4_t   pipe_maint_p5
 );
@@ -444,6 +445,8 @@ module nb_tag_pipe
   logic         p4_at_limit;
   nb_llc_row_t  p4_llc_after;
   logic          p4_walk;
+  logic          dec_maint_valid;
+  nb_maint_p4_t  dec_maint;
 
   assign p4_walk = (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
                    ((p4_op_q.maint_kind == NB_MAINT_FLUSH_LLC) ||
@@ -472,10 +475,12 @@ module nb_tag_pipe
     .p4_llc_old      (p4_llc_q),
     .p4_llc_new      (p4_llc_after),
     .p4_walk         (p4_walk),
+    .p4_walk_busy    (dec_maint.busy),
     .p4_walk_way     (p4_op_q.setway_way),
     .p4_set          (p4_set),
     .recount_start   (maint_pipe_recount_start),
     .recount_commit  (maint_pipe_recount_commit),
+    .walk_defer      (maint_pipe_defer),
     .p3_walk_part    (p3_target.part),
     .part_walk_full_p4(p4_walk_full)
   );
@@ -559,8 +564,6 @@ module nb_tag_pipe
   logic        dec_sf_mark;
   logic        dec_pointer_move;
   nb_sf_way_t  dec_pointer_next;
-  logic         dec_maint_valid;
-  nb_maint_p4_t dec_maint;
 
   nb_decide #(
     .LLC_SETS(LLC_SETS)

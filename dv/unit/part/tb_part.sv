@@ -56,10 +56,12 @@ module tb_part;
     .p4_llc_old       (p4_llc_old),
     .p4_llc_new       (p4_llc_new),
     .p4_walk          (p4_walk),
+    .p4_walk_busy     (1'b0),
     .p4_walk_way      (p4_walk_way),
     .p4_set           (p4_set),
     .recount_start    (recount_start),
     .recount_commit   (recount_commit),
+    .walk_defer       ('0),
     .p3_walk_part     (p3_walk_part),
     .part_walk_full_p4(part_walk_full_p4)
   );

@@ -125,6 +125,7 @@ module tb_tag_pipe;
     .maint_pipe_reclaim_part  ('0),
     .maint_pipe_recount_start (1'b0),
     .maint_pipe_recount_commit(1'b0),
+    .maint_pipe_defer         ('0),
     .pipe_maint_valid_p5      (pipe_maint_valid_p5),
     .pipe_maint_p5            (pipe_maint_p5)
   );
