@@ -1812,10 +1812,20 @@ lines of sets 180, 181, 182, 184 and 185 and reclaims those of 186 and 187.
 Traffic keeps running during the walk and obeys the new values. A line that
 enters or leaves a slot the walk has already visited changes the walk's count
 at once. A line in a slot not yet visited is judged when the walk reaches it.
-Ways that belong to an operation in progress are left alone and counted as
-kept, and the walk is then repeated from the start with a fresh count. A
-write that triggers a reclaim while a walk runs makes another walk follow the
-current one.
+A write that triggers a reclaim while a walk runs makes another walk follow
+the current one.
+
+A way that belongs to an operation in progress is judged like any other when
+the walk would keep its line, and the line is kept and counted. When the walk
+would clean the line, the way is left alone, is not counted, and is deferred.
+The walk comes back to its deferred ways after it has visited the last slot,
+or earlier when eight are waiting, and judges each as if it reached the slot
+for the first time at that moment. Until then a change in a deferred slot
+does not touch the count. A way is deferred only when its line is outside the
+mask or the partition has already reached its limit, and both still hold when
+the walk comes back, so the count rule and the choice of the first lines in
+walk order above are unchanged. The flush walks defer busy LLC ways and SF
+sets in the same way (see `Full flush`_).
 
 ``NB_STATUS.RECLAIM_BUSY`` is set from the triggering write until the last
 pending walk is done. ``NB_STATUS.RECLAIM_DONE`` and the reclaim interrupt are
@@ -2085,7 +2095,8 @@ A full flush cleans and invalidates the whole slice under traffic.
 2. The SF walk then visits every SF set and every way. Each valid entry is
    back-invalidated (SnpInvalidate to every core in presence), its dirty data
    goes to memory, and the entry is freed.
-3. Ways that belong to an operation in progress are visited again later.
+3. Ways and SF sets that belong to an operation in progress are skipped and
+   visited again once the walk has covered the rest of the array.
 
 While the flush runs (from acceptance until ``FLUSH_DONE``), the flush rule of
 `Allocation and bypass`_ applies to all traffic. The walks also clear the

@@ -309,8 +309,12 @@ lowers the value, sets the partition in the engine's reclaim mask.
 Every LLC walk (flush or reclaim) also keeps a shadow count per partition,
 cleared when the walk starts. A walk pass adds the line it leaves in its way,
 and any other pass adds its event only when its slot is one the walk has
-already visited. When the walk ends without a busy way, the shadow counts
-replace the live ones. A reclaim pass decides on the shadow count of the
+already visited. A walk pass on a busy way it would clean adds nothing, and
+the engine's queue of deferred ways (``maint_pipe_defer``) keeps the events
+of those slots out of the shadow count until the revisit, which adds the
+line it leaves like a first visit and leaves the walk position where it is.
+When the walk's queue is empty at its end, the shadow counts replace the
+live ones. A reclaim pass decides on the shadow count of the
 line's partition and never on the live count, which a tag double-bit error
 can leave high. The test is split like the allocation test: P3 computes the
 room left (limit minus shadow count) for the line's partition and registers
@@ -347,8 +351,14 @@ damaged-mark clear                rewrite both rows with clear marks
 
 Line passes take an MSHR under ``NB_MSHR_CAPS.MAINT_CAP``. Set/way passes own
 no tracker and skip the CAM. A set/way pass that finds its way in the busy
-mask reports it in ``pipe_maint_p5``, and the engine repeats the whole walk
-once it ends. The SF walk probes one SF set per pass and then issues one
+mask reports it in ``pipe_maint_p5`` with its set and way. A set/way command
+then repeats its pass. A flush or reclaim walk puts the slot in an
+eight-entry queue and comes back to it after the sweep. It also comes back
+earlier when the queue entries left are no more than the passes still
+between issue and their report, so the queue can never overflow and the walk
+never repeats. A revisit leaves the queue when its pass proceeds from P1,
+and is queued again if its way is still busy. The SF walk queues an SF set
+whose probe found a busy entry. The SF walk probes one SF set per pass and then issues one
 clean-invalidate line pass for each valid entry, so back-invalidations of the
 flush never allocate.
 
@@ -731,9 +741,10 @@ Signal                          Type                   From, to     Meaning
 ``scrub_arb_pass``              nb_maint_pass_t        scrub,arb
 ``arb_scrub_issue_p0``          logic                  arb,scrub
 ``pipe_maint_valid_p5``         logic                  pipe,maint   report of a set/way pass
-``pipe_maint_p5``               nb_maint_p4_t          pipe,maint   way busy, SF row valid and busy ways and lines
+``pipe_maint_p5``               nb_maint_p4_t          pipe,maint   way busy, set and way, SF row valid and busy ways and lines
 ``maint_pipe_flush_active``     logic                  maint,pipe   flush rule in force
 ``maint_pipe_reclaim_part``     nb_part_mask_t         maint,pipe   partitions of the running reclaim walk
 ``maint_pipe_recount_start``    logic                  maint,pipe   an LLC walk starts, recount from zero
-``maint_pipe_recount_commit``   logic                  maint,pipe   the walk ended clean, the recount replaces the counts
+``maint_pipe_recount_commit``   logic                  maint,pipe   the walk's queue is empty, the recount replaces the counts
+``maint_pipe_defer``            nb_maint_defer_list_t  maint,pipe   LLC ways the walk deferred, kept out of the recount
 ==============================  =====================  ===========  ==================================================

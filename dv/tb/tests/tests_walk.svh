@@ -1,0 +1,5 @@
+// Top-level tests of the maintenance walks
+
+`include "feature_helpers.svh"
+`include "top_walk_idle_flush.svh"
+`include "top_walk_revisit.svh"
