@@ -289,9 +289,9 @@ module nb_decide
 
   // Feedback to the engine
   always_comb begin
-    maint_result      = '0;
-    maint_result.kind = op.maint_kind;
-    maint_result.busy = (sw_take && sw_busy) || sw_wait;
+    maint_result       = '0;
+    maint_result.kind  = op.maint_kind;
+    maint_result.busy  = (sw_take && sw_busy) || sw_wait;
     maint_result.index = sf_set;
     maint_result.way   = sw_way;
     for (int way = 0; way < NB_SF_WAYS; way++) begin
