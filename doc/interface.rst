@@ -2121,7 +2121,11 @@ operation in progress it reads both data beats. It corrects a single-bit error
 in place and rewrites a double-bit error with the poison pattern, counting and
 logging both as any read does. The tag and SF rows read by the scrub are
 checked and corrected like those of any other operation. Invalid ways are
-skipped, so the uninitialized data arrays are not read. A scrub operation
+skipped, so the uninitialized data arrays are not read. A valid way that
+belongs to an operation in progress is skipped too, and the next scrub
+operation comes back to it before the walk goes on. The scrubber holds one
+such way at a time, and another busy way found meanwhile waits for the next
+round. A scrub operation
 starts at most once every ``NB_SCRUB_CTRL.INTERVAL`` cycles, and later under
 traffic. The scrubber has no other visible effect.
 

@@ -371,7 +371,9 @@ sends dirty WriteBacks and dirty back-invalidation data to memory and drops
 the LLC copy.
 
 ``nb_scrub`` walks every way of every set, offering an ``NB_OP_SCRUB`` pass
-at most every ``NB_SCRUB_CTRL.INTERVAL`` cycles. Maintenance and scrub share
+at most every ``NB_SCRUB_CTRL.INTERVAL`` cycles. A scrub pass on a valid busy
+way is reported in ``pipe_maint_p5`` with its ``scrub`` bit set, which the
+engine ignores, and the scrubber's next pass goes back to that way. Maintenance and scrub share
 the arbiter's last place and its guaranteed slot: after fifteen slots taken by
 others, the next ready maintenance or scrub pass wins over everything, and the
 two alternate.

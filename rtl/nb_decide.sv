@@ -290,8 +290,9 @@ module nb_decide
   // Feedback to the engine
   always_comb begin
     maint_result       = '0;
+    maint_result.scrub = is_scrub;
     maint_result.kind  = op.maint_kind;
-    maint_result.busy  = (sw_take && sw_busy) || sw_wait;
+    maint_result.busy  = is_scrub ? (sw_entry.valid && sw_busy) : ((sw_take && sw_busy) || sw_wait);
     maint_result.index = sf_set;
     maint_result.way   = sw_way;
     for (int way = 0; way < NB_SF_WAYS; way++) begin
@@ -301,7 +302,7 @@ module nb_decide
     end
   end
 
-  assign maint_valid = valid && is_setway;
+  assign maint_valid = valid && (is_setway || is_scrub);
   // Atomics and I/O line operations. A first pass invalidates every holder
   // (an I/O read only asks an owner to share) and gathers the old line; the
   // data pass after the modify step places the new line.

@@ -618,7 +618,9 @@ module nb_llc_slice
     .scrub_arb_pass    (scrub_arb_pass),
     .arb_scrub_issue_p0(arb_scrub_issue_p0),
     .pipe_all_p1_valid (pipe_all_p1_valid),
-    .pipe_all_p1_result(pipe_all_p1_result)
+    .pipe_all_p1_result(pipe_all_p1_result),
+    .pipe_scrub_valid_p5(pipe_maint_valid_p5),
+    .pipe_scrub_p5     (pipe_maint_p5)
   );
 
   // ---------------------------------------------------------------------------

@@ -327,12 +327,14 @@ module nb_maint
   // ---------------------------------------------------------------------------
 
   logic advance;
+  logic report_valid;
   logic llc_feedback_busy;
   logic sf_feedback;
 
   assign advance           = p1_mine && !p1_squash;
-  assign llc_feedback_busy = pipe_maint_valid_p5 && pipe_maint_p5.busy;
-  assign sf_feedback       = pipe_maint_valid_p5 && (pipe_maint_p5.kind == NB_MAINT_SF_PROBE);
+  assign report_valid      = pipe_maint_valid_p5 && !pipe_maint_p5.scrub;
+  assign llc_feedback_busy = report_valid && pipe_maint_p5.busy;
+  assign sf_feedback       = report_valid && (pipe_maint_p5.kind == NB_MAINT_SF_PROBE);
 
   // Lines of the probed SF set, data only
   always_ff @(posedge clk) begin
@@ -357,7 +359,7 @@ module nb_maint
 
       // Set/way passes between P1 and their P4 report
       in_flight_q <= in_flight_q + 3'(advance && (pipe_all_p1_result.op.op == NB_OP_MAINT_SETWAY)) -
-                     3'(pipe_maint_valid_p5);
+                     3'(report_valid);
 
       if (job_start) begin
         job_q      <= job_next;
@@ -408,7 +410,7 @@ module nb_maint
           // Every report of the walk is in. A set/way command repeats its
           // pass while the way is busy, a walk revisits its queue.
           STEP_SETTLE: begin
-            if ((in_flight_q == '0) && !pipe_maint_valid_p5) begin
+            if ((in_flight_q == '0) && !report_valid) begin
               if (job_q == JOB_SETWAY) begin
                 step_q <= rewalk_q ? STEP_ISSUE : STEP_DRAIN;
                 rewalk_q <= 1'b0;
@@ -450,7 +452,7 @@ module nb_maint
   assign report_busy = (pipe_maint_p5.kind == NB_MAINT_SF_PROBE) ?
                        ((pipe_maint_p5.sf_valid & pipe_maint_p5.sf_busy) != '0) :
                        pipe_maint_p5.busy;
-  assign defer_push  = walk_job && pipe_maint_valid_p5 && report_busy;
+  assign defer_push  = walk_job && report_valid && report_busy;
   assign defer_pop   = advance && issued_revisit_q && (step_q == STEP_ISSUE);
   assign defer_any   = defer_count_q != '0;
   assign defer_head_slot = defer_slot_q[defer_head_q];
@@ -627,7 +629,7 @@ module nb_maint
   // queue of deferred ways is empty
 
   assign llc_walk = ((job_q == JOB_FLUSH) && !sf_phase_q) || (job_q == JOB_RECLAIM);
-  assign settled  = (step_q == STEP_SETTLE) && (in_flight_q == '0) && !pipe_maint_valid_p5;
+  assign settled  = (step_q == STEP_SETTLE) && (in_flight_q == '0) && !report_valid;
 
   assign maint_pipe_recount_start  = job_start && ((job_next == JOB_FLUSH) ||
                                                    (job_next == JOB_RECLAIM));

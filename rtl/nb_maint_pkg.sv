@@ -36,9 +36,11 @@ package nb_maint_pkg;
     logic            spare;
   } nb_maint_pass_t;
 
-  // What P4 tells the engine about a set/way pass. The index is the LLC set
-  // of a way pass or the SF set of a probe.
+  // What P4 tells the engine about a set/way pass, or the scrubber about a
+  // scrub pass. The index is the LLC set of a way pass or the SF set of a
+  // probe.
   typedef struct packed {
+    logic                              scrub;
     nb_maint_kind_e                    kind;
     logic                              busy;
     nb_sf_set_t                        index;
