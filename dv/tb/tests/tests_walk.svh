@@ -3,3 +3,4 @@
 `include "feature_helpers.svh"
 `include "top_walk_idle_flush.svh"
 `include "top_walk_revisit.svh"
+`include "top_walk_scrub_revisit.svh"
