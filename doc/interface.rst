@@ -1819,12 +1819,13 @@ A way that belongs to an operation in progress is judged like any other when
 the walk would keep its line, and the line is kept and counted. When the walk
 would clean the line, the way is left alone, is not counted, and is deferred.
 The walk comes back to its deferred ways after it has visited the last slot,
-or earlier when eight are waiting, and judges each as if it reached the slot
-for the first time at that moment. Until then a change in a deferred slot
-does not touch the count. A way is deferred only when its line is outside the
-mask or the partition has already reached its limit, and both still hold when
-the walk comes back, so the count rule and the choice of the first lines in
-walk order above are unchanged. The flush walks defer busy LLC ways and SF
+or earlier when its queue of eight deferred ways could fill, and judges each
+as if it reached the slot for the first time at that moment. Until then a
+change in a deferred slot does not touch the count. A way is deferred only
+when its line is outside the mask or the partition has already reached its
+limit. When no other operation changes the partition's lines, both still hold
+when the walk comes back, so the count rule and the choice of the first lines
+in walk order above are unchanged. The flush walks defer busy LLC ways and SF
 sets in the same way (see `Full flush`_).
 
 ``NB_STATUS.RECLAIM_BUSY`` is set from the triggering write until the last
