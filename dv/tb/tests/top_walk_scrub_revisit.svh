@@ -23,15 +23,16 @@ task automatic top_walk_scrub_revisit();
   max_cycles = 2000000;
   if (!BACKDOOR) tb_fail("array backdoor not compiled in (define NB_SLICE_BACKDOOR)");
 
-  // One clean line in way 0 of 32 sets, 16 scrub slots apart
-  for (int set = 200; set < 232; set++) begin
+  // One clean line in way 0 of 32 sets, 16 scrub slots apart and close to
+  // the patrol start, so that the ports do not idle while it gets there
+  for (int set = 4; set < 36; set++) begin
     nb_addr_t address;
     address = llc_line(set, 700, 19);
     load_expect(10, address, memory_word(address), "scrub line");
     evict_wait(10, address);
   end
   wait_quiet();
-  for (int set = 200; set < 232; set++) begin
+  for (int set = 4; set < 36; set++) begin
     nb_addr_t address;
     int way;
     address = llc_line(set, 700, 19);
