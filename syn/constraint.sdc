@@ -43,11 +43,12 @@ set_output_delay -min [expr {-$io_min}] -clock $io_clk_name [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
-# rst_n reaches only the asynchronous clear of nb_rst_sync, which asserts
-# at once and releases two edges later, so the port has no timing path. The
-# synchronized reset that every other flop uses is still timed for recovery
-# and removal. A unit run without the port skips this.
+# In the slice, rst_n reaches only the asynchronous clear of nb_rst_sync,
+# which asserts at once and releases two edges later, so the port has no
+# timing path. The synchronized reset that every other flop uses is still
+# timed for recovery and removal. In a unit run rst_n is that synchronized
+# reset, so it keeps the port delays above and is timed like any input.
 set reset_ports [get_ports -quiet rst_n]
-if {[llength $reset_ports] > 0} {
+if {[llength $reset_ports] > 0 && $::env(DESIGN_NAME) eq "nb_llc_slice"} {
   set_false_path -from $reset_ports
 }

@@ -147,6 +147,30 @@ foreach name [lsort [array names macro_count]] {
   line [format "  %-20s %5d" $name $macro_count($name)]
 }
 
+# Area of cells and macros, fill, taps and endcaps left out
+set dbu [$block getDbUnitsPerMicron]
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master isEndCap] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    set macro_area [expr {$macro_area + $area}]
+  } else {
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+
+section "area (um2)"
+line [format "core %.1f" $core_area]
+line [format "standard cells %.1f" $cell_area]
+line [format "macros %.1f" $macro_area]
+
 section "cells by unit"
 foreach key [lsort [array names unit_count *,cells]] {
   set unit [lindex [split $key ,] 0]
@@ -160,6 +184,7 @@ if {$stage eq "final"} {
   sta_into report_clock_latency -clocks core_clock -scenes WC
   sta_into report_clock_latency -clocks core_clock -scenes BC
 
+  set signal_nets 0
   set unrouted 0
   foreach net [$block getNets] {
     if {[$net getSigType] in {POWER GROUND}} {
@@ -168,11 +193,13 @@ if {$stage eq "final"} {
     if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
       continue
     }
+    incr signal_nets
     if {[$net getWire] eq "NULL"} {
       incr unrouted
     }
   }
   section "routing"
+  line "signal nets $signal_nets"
   line "nets without routing $unrouted"
   set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
   if {![file exists $drc_file]} {
@@ -181,6 +208,29 @@ if {$stage eq "final"} {
   set drc_text [read [open $drc_file]]
   line "router DRC violations [regexp -all -line {^\s*violation type:} $drc_text]"
 }
+
+# Wall-clock time of the flow steps so far, from their logs
+set seconds 0.0
+set steps 0
+foreach log [lsort [glob -nocomplain -directory $::env(LOG_DIR) {[1-6]_*.log}]] {
+  if {[string match *.tmp.log $log]} {
+    continue
+  }
+  set text [read [open $log]]
+  set matches [regexp -all -inline -line {^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)} $text]
+  if {[llength $matches] == 0} {
+    error "no elapsed time in $log"
+  }
+  foreach {whole hours minutes secs} $matches {
+    if {$hours eq ""} {
+      set hours 0
+    }
+    set seconds [expr {$seconds + 3600 * $hours + 60 * [scan $minutes %d] + $secs}]
+  }
+  incr steps
+}
+section "run time"
+line [format "flow steps %d seconds %.0f" $steps $seconds]
 
 line ""
 line "== inferred memories (flow check, arrays over 4096 bits fail synthesis)"

@@ -20,8 +20,13 @@ REQUIRED = (
     "worst setup endpoints, WC (slack start end)",
     "cells",
     "cells by unit",
+    "area (um2)",
+    "run time",
     "inferred memories",
 )
+
+# Lines that a layout report must have in its routing section
+ROUTING = ("signal nets", "nets without routing", "router DRC violations")
 
 NUMBER = r"-?(?:\d+(?:\.\d*)?|inf|INF)"
 
@@ -145,10 +150,20 @@ def parse(path):
                     bad(number, text)
                 result["units"][unit_name(match.group(1))] = [int(v) for v in match.groups()[1:]]
             elif key == "routing":
-                match = re.fullmatch(r"(nets without routing|router DRC violations) (\d+)", text)
+                match = re.fullmatch(r"(signal nets|nets without routing|router DRC violations) (\d+)", text)
                 if not match:
                     bad(number, text)
                 result[match.group(1)] = int(match.group(2))
+            elif key == "area (um2)":
+                match = re.fullmatch(rf"(core|standard cells|macros) ({NUMBER})", text)
+                if not match:
+                    bad(number, text)
+                result["area " + match.group(1)] = float(match.group(2))
+            elif key == "run time":
+                match = re.fullmatch(r"flow steps (\d+) seconds (\d+)", text)
+                if not match:
+                    bad(number, text)
+                result["steps"], result["seconds"] = int(match.group(1)), int(match.group(2))
             elif key == "inferred memories":
                 # The flow's own memory table (mem_dump.py)
                 if text in ("Source files actually used in the design:", "Memories found in the design:",
@@ -166,11 +181,18 @@ def parse(path):
     missing = [key for key in REQUIRED if key not in found]
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
-    for key in ("design", "cells", "flops", "macros", "setup endpoints"):
+    required = ["design", "cells", "flops", "macros", "setup endpoints", "hold endpoints",
+                "area core", "area standard cells", "area macros", "seconds"]
+    if result.get("stage") == "final":
+        if "routing" not in found:
+            raise ReportError(f"{path}: a layout report without a routing section")
+        required += ROUTING
+    for key in required:
         if key not in result:
             raise ReportError(f"{path}: no '{key}' line")
-    if "WC" not in result["corners"]:
-        raise ReportError(f"{path}: no WC line in the slack table")
+    for corner in ("WC", "BC"):
+        if corner not in result["corners"]:
+            raise ReportError(f"{path}: no {corner} line in the slack table")
     if result.get("memory Status") != "OK":
         raise ReportError(f"{path}: memory check status is {result.get('memory Status')}")
     if not result["paths"]:
@@ -178,23 +200,70 @@ def parse(path):
     return result
 
 
+def release_line(report):
+    """One line of layout figures, and the release criteria it misses."""
+    missed = []
+    if report.get("stage") != "final":
+        missed.append("not a layout report")
+    routed = report["signal nets"] - report["nets without routing"]
+    if report["nets without routing"]:
+        missed.append("unrouted nets")
+    if report["router DRC violations"]:
+        missed.append("router DRC")
+    for corner in ("WC", "BC"):
+        setup_wns, _, hold_wns, _ = report["corners"][corner]
+        if setup_wns < 0:
+            missed.append(f"setup at {corner}")
+        if hold_wns < 0:
+            missed.append(f"hold at {corner}")
+    wc = report["corners"]["WC"]
+    bc = report["corners"]["BC"]
+    area = report["area standard cells"] + report["area macros"]
+    text = (f"{report['design']:14} {'PASS' if not missed else 'FAIL'}  "
+            f"nets {routed}/{report['signal nets']} routed, DRC {report['router DRC violations']}, "
+            f"WC setup {wc[0]:.1f}/{wc[1]:.1f}, hold WC {wc[2]:.1f} BC {bc[2]:.1f}, "
+            f"BC setup {bc[0]:.1f} ps, cells {report['cells']}, area {area:.1f} um2, "
+            f"{report['seconds'] / 60:.0f} min")
+    if missed:
+        text += "  missed: " + ", ".join(missed)
+    return text, missed
+
+
 def main():
-    if len(sys.argv) != 2:
-        sys.exit("usage: summary.py <report>")
+    arguments = sys.argv[1:]
+    release = arguments[:1] == ["--release"]
+    if release:
+        arguments = arguments[1:]
+    if len(arguments) != 1:
+        sys.exit("usage: summary.py [--release] <report>")
     try:
-        report = parse(sys.argv[1])
+        report = parse(arguments[0])
     except ReportError as error:
         sys.exit(f"summary.py: {error}")
 
-    setup_wns, setup_tns, hold_wns, _ = report["corners"]["WC"]
+    # One line per layout, failing on a missed criterion
+    if release:
+        if report.get("stage") != "final":
+            sys.exit(f"summary.py: {arguments[0]} is not a layout report")
+        text, missed = release_line(report)
+        print(text)
+        sys.exit(1 if missed else 0)
+
     print(f"design {report['design']}, stage {report['stage']}, parameters {{{report['params']}}}")
     print(f"cells {report['cells']}, flops {report['flops']}, latches {report.get('latches', 0)}, "
           f"macros {report['macros']}")
-    print(f"WC setup WNS {setup_wns:.1f} ps, TNS {setup_tns:.1f} ps, "
-          f"{report['setup endpoints']} failing setup endpoints")
-    for key in ("nets without routing", "router DRC violations"):
+    print(f"area {report['area standard cells']:.1f} um2 of cells, {report['area macros']:.1f} um2 "
+          f"of macros, core {report['area core']:.1f} um2")
+    for corner in ("WC", "BC"):
+        setup_wns, setup_tns, hold_wns, hold_tns = report["corners"][corner]
+        print(f"{corner} setup WNS {setup_wns:.1f} ps, TNS {setup_tns:.1f} ps, "
+              f"hold WNS {hold_wns:.1f} ps, TNS {hold_tns:.1f} ps")
+    print(f"{report['setup endpoints']} failing setup endpoints, "
+          f"{report['hold endpoints']} failing hold endpoints")
+    for key in ROUTING:
         if key in report:
             print(f"{key} {report[key]}")
+    print(f"flow run time {report['seconds'] / 60:.1f} min in {report['steps']} steps")
 
     # Per unit: cells, and the endpoints among the listed worst ones
     worst = {}
