@@ -34,22 +34,31 @@ synth:
 	$(call report,$(SYNTH_WORK),synth,synth_report.txt,$(ROOT)/syn/config.mk,LLC_SETS=$(SYNTH_SETS),nb_llc_slice)
 	@echo "report: $(SYNTH_WORK)/synth_report.txt"
 
-# 256 KiB slice, full flow to a routed design
-# The layout runs for hours, so it works on its own copy of rtl/ and syn/,
-# and later edits in the tree cannot reach a run in progress.
-PNR_WORK := $(SYN_BUILD)/pnr
-PNR_CONFIG := $(PNR_WORK)/src/syn/config.mk
+# Layout unit by unit
+# The 256 KiB slice is far past the size that routes on our machines, so
+# make pnr lays out the units listed in units.txt one after another, each at
+# its size in the slice, from the same config and SDC. Every unit starts from
+# an empty folder, so each figure comes from this run. The summary has one
+# line per unit and fails if any unit misses a criterion or its flow fails.
+PNR_UNITS ?= $(ROOT)/syn/units.txt
 
 pnr:
-	mkdir -p $(PNR_WORK)/src
-	rm -rf $(PNR_WORK)/src/rtl $(PNR_WORK)/src/syn
-	cp -rp $(ROOT)/rtl $(ROOT)/syn $(PNR_WORK)/src/
-	$(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) LLC_SETS=256 synth
-	cp $(PNR_WORK)/results/asap7/nb_llc_slice/base/1_2_yosys.v $(PNR_WORK)/nb_llc_slice_256.v
-	$(ORFS) DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(PNR_WORK) LLC_SETS=256 finish
-	$(call report,$(PNR_WORK),final,pnr_report.txt,$(PNR_CONFIG),LLC_SETS=256,nb_llc_slice)
-	@echo "netlist: $(PNR_WORK)/nb_llc_slice_256.v"
-	@echo "report: $(PNR_WORK)/pnr_report.txt"
+	@test -s $(PNR_UNITS) || { echo "no units in $(PNR_UNITS)"; exit 1; }
+	@status=0; \
+	while read -r unit params files <&3; do \
+	  case "$$unit" in ''|\#*) continue ;; esac; \
+	  if [ "$$params" = "-" ]; then params=""; fi; \
+	  rm -rf $(SYN_BUILD)/unit/$$unit; \
+	  $(MAKE) --no-print-directory -C $(ROOT)/syn unit UNIT=$$unit UNIT_STAGE=finish \
+	    UNIT_PARAMS="$$(echo $$params | tr ',=' '  ')" UNIT_FILES="$$files" \
+	    > $(SYN_BUILD)/pnr_$$unit.log 2>&1 || { echo "$$unit: flow failed, see $(SYN_BUILD)/pnr_$$unit.log"; status=1; }; \
+	done 3< $(PNR_UNITS); \
+	echo "units laid out from $(PNR_UNITS) (slack in ps)"; \
+	while read -r unit params files <&3; do \
+	  case "$$unit" in ''|\#*) continue ;; esac; \
+	  $(PYTHON) $(ROOT)/syn/summary.py --release $(SYN_BUILD)/unit/$$unit/pnr_report.txt || status=1; \
+	done 3< $(PNR_UNITS); \
+	exit $$status
 
 # One unit out of context, synthesis and slow-corner timing
 # Example: make -C syn unit UNIT=nb_issue_arb
