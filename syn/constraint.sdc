@@ -15,18 +15,13 @@ set_clock_uncertainty -hold  20 [get_clocks $clk_name]
 
 # Far side of every port
 # The block on the far side of a port sits on the same balanced clock tree,
-# so its flops see the clock as late as ours do. We model that with a virtual
-# clock whose source latency is our expected insertion delay. Without it,
-# every input bit fails hold by the full insertion delay after CTS. The same
-# value stands in for our own tree until CTS replaces it.
-set io_clk_name io_clock
-set io_latency  300
-
-create_clock -name $io_clk_name -period $clk_period
-set_clock_latency -source $io_latency [get_clocks $io_clk_name]
-set_clock_latency $io_latency [get_clocks $clk_name]
-set_clock_uncertainty -setup 60 [get_clocks $io_clk_name]
-set_clock_uncertainty -hold  20 [get_clocks $io_clk_name]
+# so its flops see the clock when ours do. Port delays are therefore counted
+# from the clock at one of our own flops (-reference_pin), which follows the
+# propagated tree after CTS. Against the clock at the port, every input would
+# fail hold after CTS by the whole insertion delay of our tree, and every
+# output would fail hold by the far side's (a unit's tree is far shorter than
+# the slice's, so no single fixed latency fits both).
+set reference_pin [lindex [all_registers -clock_pins] 0]
 
 # Port delays
 # The far side takes 30% of the cycle on each path. Its flop launches no
@@ -35,10 +30,11 @@ set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay  -max $io_max -clock $io_clk_name $data_inputs
-set_input_delay  -min $io_min -clock $io_clk_name $data_inputs
-set_output_delay -max $io_max -clock $io_clk_name [all_outputs]
-set_output_delay -min [expr {-$io_min}] -clock $io_clk_name [all_outputs]
+set reference [list -clock $clk_name -reference_pin $reference_pin]
+set_input_delay  -max $io_max {*}$reference $data_inputs
+set_input_delay  -min $io_min {*}$reference $data_inputs
+set_output_delay -max $io_max {*}$reference [all_outputs]
+set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]

@@ -180,7 +180,7 @@ foreach key [lsort [array names unit_count *,cells]] {
 
 # Routing and DRC
 if {$stage eq "final"} {
-  section "clock insertion delay, compare with io_latency in the SDC"
+  section "clock insertion delay"
   sta_into report_clock_latency -clocks core_clock -scenes WC
   sta_into report_clock_latency -clocks core_clock -scenes BC
 
