@@ -61,5 +61,10 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+# Routed nb_learn_regs against its RTL in Icarus, after make pnr
+.PHONY: gate
+gate:
+	BUILD=$(BUILD) bash dv/gate/run.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -6,9 +6,10 @@ The slice is built with the stock OpenROAD flow (ORFS) on the ASAP7 PDK, from
 one design config (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). Two builds use them. ``make synth`` synthesizes the
 full 2 MiB slice (``LLC_SETS=2048``) and times it at the slow corner.
-``make pnr`` takes the 256 KiB slice (``LLC_SETS=256``, snoop filter scaled
-with it) through the whole flow to a routed layout. The two builds differ only
-in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
+``make pnr`` lays out the units listed in ``syn/units.txt``, one at a time,
+each with its parameters of the 256 KiB slice (``LLC_SETS=256``, snoop filter
+scaled with it). The 256 KiB slice as a whole is not laid out (see Layout
+below). The full and the 256 KiB slice differ only in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
 logic differs only in the tiling around them.
 
 Running the flow
@@ -22,7 +23,8 @@ to ``build/syn/``.
 
    make synth                # full size, synthesis and slow-corner timing
    make -C syn synth SYNTH_SETS=256   # the same at 256 KiB, in synth_256/
-   make pnr                  # 256 KiB, synthesis to routed layout
+   make pnr                  # units of syn/units.txt, to routed layouts
+   make gate                 # routed nb_learn_regs against its RTL in Icarus
    make -C syn unit UNIT=nb_issue_arb \
         UNIT_FILES="rtl/nb_pkg.sv rtl/nb_issue_arb.sv"
 
@@ -33,17 +35,11 @@ Under ``build/syn/``           Contents
 ``synth/synth_report.txt``     slack per corner, worst paths, cell and macro
                                counts by unit, inferred memories
 ``synth/*_summary.txt``        what ``syn/summary.py`` prints from the report
-``pnr/src/``                   the copy of ``rtl/`` and ``syn/`` that the
-                               layout was built from
-``pnr/nb_llc_slice_256.v``     synthesized netlist for the gate-level test
-``pnr/pnr_report.txt``         the same summary after routing, with unrouted
-                               nets and router DRC count
-``unit/<name>/``               one out-of-context unit run
+``unit/<name>/``               one out-of-context unit run, with
+                               ``pnr_report.txt`` after routing (unrouted
+                               nets, router DRC count, area, run time)
+``pnr_<name>.log``             flow output of one unit of ``make pnr``
 =============================  ==============================================
-
-A layout of the slice runs for hours, so ``make pnr`` copies ``rtl/`` and
-``syn/`` first and builds from the copy. Edits in the tree then cannot reach a
-run in progress, and the copy records what was laid out.
 
 The ``unit`` target in ``syn/Makefile`` synthesizes and times any module out
 of context with the same config and SDC. ``UNIT_PARAMS`` sets its parameters
@@ -99,15 +95,20 @@ of 900 ps (30% of the cycle for the block on the far side) and a minimum
 delay of 20 ps, on inputs and outputs alike. Inputs are driven by a
 ``BUFx2`` and outputs carry 2 fF.
 
-The port delays are given against a virtual clock, ``io_clock``, with a source
-latency of 300 ps. The block on the far side of a port sits on the same
-balanced clock tree, so its flops see the clock as late as ours do. Against
-the ideal clock instead, every input would fail hold after CTS by the whole
-insertion delay of our tree, and the flow would spend thousands of hold
-buffers on paths that do not exist in the chip. Before CTS ``core_clock``
-carries the same 300 ps as ideal latency, so pre-layout timing is unchanged by
-it. The layout report prints the measured insertion delay, and
-``io_latency`` in the SDC should follow it when the tree changes.
+The port delays count from the clock at one of our own flops, given to
+``set_input_delay`` and ``set_output_delay`` as ``-reference_pin`` (the clock
+pin of the first register that ``all_registers`` returns). The block on the
+far side of a port sits on the same balanced clock tree, so its flops see the
+clock when ours do. Before CTS the clock is ideal and that pin sees it at
+0 ps, and after CTS the port delays move with the propagated tree.
+
+We first used a virtual clock with a fixed source latency of 300 ps, the
+insertion delay expected of the slice. The first unit layout (``nb_maint``,
+969 flops) built a far shorter tree, so every output failed hold at the fast
+corner by about 250 ps, and CTS stopped at its buffer limit after 1,279 hold
+buffers. Against the clock at the port instead, every input would fail hold
+by the whole insertion delay of our own tree. The layout report prints the
+measured insertion delay.
 
 =================================  ==========================================
 Exception                          Reason
@@ -119,9 +120,9 @@ false path from ``rst_n``          the port reaches only the asynchronous
 =================================  ==========================================
 
 The SDC has no ``current_design``, so out-of-context unit runs can read it.
-In a unit run the unit's own ``rst_n`` port takes the false path too, so a
-unit layout does not time its reset recovery. In the slice that net starts at
-``nb_rst_sync`` and is timed.
+The false path applies only when the top is ``nb_llc_slice``. In a unit run
+``rst_n`` is the synchronized reset, so it keeps the port delays and its
+recovery and removal are timed like those of any input.
 
 Before placement the synchronized reset is a single unbuffered net to every
 flop. The synthesis report therefore times data pins only and leaves recovery
