@@ -66,5 +66,11 @@ pnr:
 gate:
 	BUILD=$(BUILD) bash dv/gate/run.sh
 
+# Synthesized 256 KiB slice from X through reset, after
+# make -C syn synth SYNTH_SETS=256
+.PHONY: gate-slice
+gate-slice:
+	BUILD=$(BUILD) bash dv/gate/run_slice.sh
+
 clean:
 	rm -rf $(BUILD)
