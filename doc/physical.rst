@@ -204,7 +204,7 @@ Target             Outcome
                    slice as one module. See the full-size slice below.
 256 KiB synthesis  finished twice (``make -C syn synth SYNTH_SETS=256``),
                    before and after the ``sf_line_q`` fix. See below.
-``make pnr``       not run (see below).
+``make pnr``       unit layouts, see Layout below.
 =================  ==========================================================
 
 The full-size slice
@@ -483,19 +483,96 @@ cells go, not a sign-off.
 No unit infers a latch, and no unit but the ingress of the older runs infers
 a memory over 4,096 bits.
 
+Layout
+======
+
+The 256 KiB slice has 682,636 cells, 17 times the 40,000 cells past which a
+block may be laid out unit by unit. A layout that size does not fit the
+memory or the time of our machines (about 30,000 cells route in an hour, and
+60,000 cells take about 18 GB), so the slice as a whole is not laid out.
+``make pnr`` lays out the units listed in ``syn/units.txt`` instead, smallest
+first, each with its parameters in the 256 KiB slice and with the same config
+and SDC as the slice. Each unit runs through ``make -C syn unit
+UNIT_STAGE=finish`` from an empty folder, and ``syn/summary.py --release``
+prints one line per unit. The target fails if a unit's flow fails, a report
+section is missing, or a unit misses any of these criteria: every net routed,
+no router DRC violation, and no negative setup or hold slack at WC or BC.
+
+The layouts below ran with ``NUM_CORES=2`` on a machine shared with several
+simulation builds, so the run times are long for the size. Slack is in ps,
+setup as WNS and TNS, hold as the worst slack. Hold includes the removal
+check of ``rst_n``.
+
+.. list-table:: Unit layouts of ``make pnr`` at 3.0 ns
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets
+     - DRC
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - Cells
+     - Cell area (um2)
+     - Flow time
+   * - nb_maint
+     - 6,705 of 6,705
+     - 0
+     - 831.1 / 0.0
+     - 998.5 / 0.0
+     - 8.9
+     - 1.6
+     - 5,990
+     - 825.3
+     - 50 min
+
+The clock tree of ``nb_maint`` has an insertion delay of 115 to 135 ps at WC
+and 63 to 75 ps at BC. The worst setup path is a port path
+(``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and the worst hold
+figures are the removal checks of ``rst_n`` at the reclaim flops.
+
+Our first layout of ``nb_maint`` used the older port model, a virtual clock
+with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
+inserted 1,279 hold buffers, left the worst at -81.5 ps and stopped at its
+buffer limit (``RSZ-0060``). That run led to the ``-reference_pin`` model
+described under Constraints.
+
+Gate-level check
+----------------
+
+``make gate`` simulates the routed netlist of ``nb_learn_regs``
+(``6_final.v``) in Icarus with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``), beside the RTL of the same
+unit. Every flop of the netlist starts unknown. The testbench holds reset for
+four cycles with the inputs idle, then drives random APB setup and access
+phases to the learning registers and counters, random learning events and
+verdicts for 2,000 cycles. In every cycle after reset it checks that every
+output of the netlist is known and equal to the RTL's, and it also requires
+that some reads return non-zero data. Inputs change on the falling edge,
+because the zero-delay clock tree of the netlist could otherwise let an input
+reach a flop ahead of its clock.
+
+``make gate-slice`` runs the same X check on the synthesized netlist of the
+whole 256 KiB slice (``make -C syn synth SYNTH_SETS=256``), with simple
+models of the fakeram and fakeregfile macros in ``dv/gate/asap7_macros.v``.
+It holds reset for eight cycles with every input idle, checks the valid,
+ready, interrupt and last outputs for 40 cycles, and reads ``NB_LEARN_CTRL``
+over APB.
+
 Not run
 =======
 
 * ``make synth`` at full size after the ``sf_line_q`` fix and the data-bank
   line tag.
 * An out-of-context run of ``nb_data_bank`` on the current RTL.
-* A layout of the whole 256 KiB slice. At 682,636 cells the slice is 17 times the 40,000 cells past which the layout
-  may go unit by unit, so ``make pnr`` is not the way to lay it out on these
-  machines, and it was not started. The ``unit`` target with
-  ``UNIT_STAGE=finish`` lays out one unit from the same config and SDC, but
-  no unit layout was run with the current RTL and constraints, so no unit has
-  a routed result to report.
-* The gate-level test of the synthesized netlist, because no netlist exists.
+* A layout of the whole 256 KiB slice (see Layout).
+* Layouts of the units past 40,000 cells, and of the units listed in
+  ``syn/units.txt`` that the Layout table does not show yet.
+* ``make gate-slice`` to the end. We started it once on a 256 KiB slice
+  netlist and stopped it after two minutes of compiling, when the Icarus
+  compiler held 3.4 GB and the shared machine had no memory left.
+* A top-level test on the synthesized netlist of the slice.
 * Recovery and removal of the reset before placement, by design of the
   synthesis report.
 * Timing of the full-size slice after placement. The full size is only
