@@ -526,11 +526,25 @@ check of ``rst_n``.
      - 5,990
      - 825.3
      - 50 min
+   * - nb_learn_regs
+     - 5,727 of 5,727
+     - 0
+     - 1,030.8 / 0.0
+     - 1,094.5 / 0.0
+     - 16.6
+     - 5.3
+     - 5,567
+     - 718.6
+     - 22 min
 
-The clock tree of ``nb_maint`` has an insertion delay of 115 to 135 ps at WC
-and 63 to 75 ps at BC. The worst setup path is a port path
-(``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and the worst hold
-figures are the removal checks of ``rst_n`` at the reclaim flops.
+Both units meet every criterion. The clock tree of ``nb_maint`` has an
+insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
+``nb_learn_regs`` 133 to 156 ps at WC. The worst setup path of ``nb_maint``
+is a port path (``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and
+its worst hold figures are the removal checks of ``rst_n`` at the reclaim
+flops. The cell counts include the buffers, hold cells and clock tree of the
+layout, so they are above the counts of the same runs after synthesis (4,900
+and 4,795).
 
 Our first layout of ``nb_maint`` used the older port model, a virtual clock
 with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
@@ -552,6 +566,13 @@ output of the netlist is known and equal to the RTL's, and it also requires
 that some reads return non-zero data. Inputs change on the falling edge,
 because the zero-delay clock tree of the netlist could otherwise let an input
 reach a flop ahead of its clock.
+
+On the routed ``nb_learn_regs`` above, ``make gate`` printed ``TEST PASSED``
+with seeds 1, 2 and 3 (no unknown output, no mismatch, 1,249 to 1,321 reads
+with data). To see that the check can fail, we swapped one inverter of a copy
+of the netlist for a buffer, and the run reported 17 mismatches. Faults in the
+upper bits of the 32-bit counters would go unseen, because 2,000 cycles do not
+reach them.
 
 ``make gate-slice`` runs the same X check on the synthesized netlist of the
 whole 256 KiB slice (``make -C syn synth SYNTH_SETS=256``), with simple
