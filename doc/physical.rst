@@ -590,9 +590,12 @@ Not run
 * A layout of the whole 256 KiB slice (see Layout).
 * Layouts of the units past 40,000 cells, and of the units listed in
   ``syn/units.txt`` that the Layout table does not show yet.
-* ``make gate-slice`` to the end. We started it once on a 256 KiB slice
-  netlist and stopped it after two minutes of compiling, when the Icarus
-  compiler held 3.4 GB and the shared machine had no memory left.
+* ``make gate-slice`` to the end. On a 256 KiB slice netlist of 95 MB, the
+  Icarus compiler held 3.4 GB after two minutes in a first try, which we
+  stopped because the shared machine had no memory left. A second try under
+  a 7.5 GB address-space limit ran out of memory (``std::bad_alloc``) after
+  101 s of compiling. The slice check needs a machine with more memory, or a
+  simulator that compiles the netlist in less.
 * A top-level test on the synthesized netlist of the slice.
 * Recovery and removal of the reset before placement, by design of the
   synthesis report.
