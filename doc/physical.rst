@@ -546,6 +546,13 @@ flops. The cell counts include the buffers, hold cells and clock tree of the
 layout, so they are above the counts of the same runs after synthesis (4,900
 and 4,795).
 
+The next unit, ``nb_regs`` (9,789 cells after synthesis), was still in
+detailed routing when these results were recorded, with 3,231 violations
+after the first router pass. After global routing the flow's own metrics
+(``5_1_grt.json``) gave a setup slack of 164.0 ps and a hold slack of
+13.9 ps, with no negative TNS. ``nb_learn``, ``nb_issue_arb`` and
+``nb_ingress`` were not reached.
+
 Our first layout of ``nb_maint`` used the older port model, a virtual clock
 with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
 inserted 1,279 hold buffers, left the worst at -81.5 ps and stopped at its
