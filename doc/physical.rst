@@ -6,9 +6,10 @@ The slice is built with the stock OpenROAD flow (ORFS) on the ASAP7 PDK, from
 one design config (``syn/config.mk``) and one constraint file
 (``syn/constraint.sdc``). Two builds use them. ``make synth`` synthesizes the
 full 2 MiB slice (``LLC_SETS=2048``) and times it at the slow corner.
-``make pnr`` takes the 256 KiB slice (``LLC_SETS=256``, snoop filter scaled
-with it) through the whole flow to a routed layout. The two builds differ only
-in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
+``make pnr`` lays out the units listed in ``syn/units.txt``, one at a time,
+each with its parameters of the 256 KiB slice (``LLC_SETS=256``, snoop filter
+scaled with it). The 256 KiB slice as a whole is not laid out (see Layout
+below). The full and the 256 KiB slice differ only in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
 logic differs only in the tiling around them.
 
 Running the flow
@@ -22,7 +23,8 @@ to ``build/syn/``.
 
    make synth                # full size, synthesis and slow-corner timing
    make -C syn synth SYNTH_SETS=256   # the same at 256 KiB, in synth_256/
-   make pnr                  # 256 KiB, synthesis to routed layout
+   make pnr                  # units of syn/units.txt, to routed layouts
+   make gate                 # routed nb_learn_regs against its RTL in Icarus
    make -C syn unit UNIT=nb_issue_arb \
         UNIT_FILES="rtl/nb_pkg.sv rtl/nb_issue_arb.sv"
 
@@ -33,17 +35,11 @@ Under ``build/syn/``           Contents
 ``synth/synth_report.txt``     slack per corner, worst paths, cell and macro
                                counts by unit, inferred memories
 ``synth/*_summary.txt``        what ``syn/summary.py`` prints from the report
-``pnr/src/``                   the copy of ``rtl/`` and ``syn/`` that the
-                               layout was built from
-``pnr/nb_llc_slice_256.v``     synthesized netlist for the gate-level test
-``pnr/pnr_report.txt``         the same summary after routing, with unrouted
-                               nets and router DRC count
-``unit/<name>/``               one out-of-context unit run
+``unit/<name>/``               one out-of-context unit run, with
+                               ``pnr_report.txt`` after routing (unrouted
+                               nets, router DRC count, area, run time)
+``pnr_<name>.log``             flow output of one unit of ``make pnr``
 =============================  ==============================================
-
-A layout of the slice runs for hours, so ``make pnr`` copies ``rtl/`` and
-``syn/`` first and builds from the copy. Edits in the tree then cannot reach a
-run in progress, and the copy records what was laid out.
 
 The ``unit`` target in ``syn/Makefile`` synthesizes and times any module out
 of context with the same config and SDC. ``UNIT_PARAMS`` sets its parameters
@@ -99,15 +95,20 @@ of 900 ps (30% of the cycle for the block on the far side) and a minimum
 delay of 20 ps, on inputs and outputs alike. Inputs are driven by a
 ``BUFx2`` and outputs carry 2 fF.
 
-The port delays are given against a virtual clock, ``io_clock``, with a source
-latency of 300 ps. The block on the far side of a port sits on the same
-balanced clock tree, so its flops see the clock as late as ours do. Against
-the ideal clock instead, every input would fail hold after CTS by the whole
-insertion delay of our tree, and the flow would spend thousands of hold
-buffers on paths that do not exist in the chip. Before CTS ``core_clock``
-carries the same 300 ps as ideal latency, so pre-layout timing is unchanged by
-it. The layout report prints the measured insertion delay, and
-``io_latency`` in the SDC should follow it when the tree changes.
+The port delays count from the clock at one of our own flops, given to
+``set_input_delay`` and ``set_output_delay`` as ``-reference_pin`` (the clock
+pin of the first register that ``all_registers`` returns). The block on the
+far side of a port sits on the same balanced clock tree, so its flops see the
+clock when ours do. Before CTS the clock is ideal and that pin sees it at
+0 ps, and after CTS the port delays move with the propagated tree.
+
+We first used a virtual clock with a fixed source latency of 300 ps, the
+insertion delay expected of the slice. The first unit layout (``nb_maint``,
+969 flops) built a far shorter tree, so every output failed hold at the fast
+corner by about 250 ps, and CTS stopped at its buffer limit after 1,279 hold
+buffers. Against the clock at the port instead, every input would fail hold
+by the whole insertion delay of our own tree. The layout report prints the
+measured insertion delay.
 
 =================================  ==========================================
 Exception                          Reason
@@ -119,9 +120,9 @@ false path from ``rst_n``          the port reaches only the asynchronous
 =================================  ==========================================
 
 The SDC has no ``current_design``, so out-of-context unit runs can read it.
-In a unit run the unit's own ``rst_n`` port takes the false path too, so a
-unit layout does not time its reset recovery. In the slice that net starts at
-``nb_rst_sync`` and is timed.
+The false path applies only when the top is ``nb_llc_slice``. In a unit run
+``rst_n`` is the synchronized reset, so it keeps the port delays and its
+recovery and removal are timed like those of any input.
 
 Before placement the synchronized reset is a single unbuffered net to every
 flop. The synthesis report therefore times data pins only and leaves recovery
@@ -203,7 +204,7 @@ Target             Outcome
                    slice as one module. See the full-size slice below.
 256 KiB synthesis  finished twice (``make -C syn synth SYNTH_SETS=256``),
                    before and after the ``sf_line_q`` fix. See below.
-``make pnr``       not run (see below).
+``make pnr``       unit layouts, see Layout below.
 =================  ==========================================================
 
 The full-size slice
@@ -482,19 +483,127 @@ cells go, not a sign-off.
 No unit infers a latch, and no unit but the ingress of the older runs infers
 a memory over 4,096 bits.
 
+Layout
+======
+
+The 256 KiB slice has 682,636 cells, 17 times the 40,000 cells past which a
+block may be laid out unit by unit. A layout that size does not fit the
+memory or the time of our machines (about 30,000 cells route in an hour, and
+60,000 cells take about 18 GB), so the slice as a whole is not laid out.
+``make pnr`` lays out the units listed in ``syn/units.txt`` instead, smallest
+first, each with its parameters in the 256 KiB slice and with the same config
+and SDC as the slice. Each unit runs through ``make -C syn unit
+UNIT_STAGE=finish`` from an empty folder, and ``syn/summary.py --release``
+prints one line per unit. The target fails if a unit's flow fails, a report
+section is missing, or a unit misses any of these criteria: every net routed,
+no router DRC violation, and no negative setup or hold slack at WC or BC.
+
+The layouts below ran with ``NUM_CORES=2`` on a machine shared with several
+simulation builds, so the run times are long for the size. Slack is in ps,
+setup as WNS and TNS, hold as the worst slack. Hold includes the removal
+check of ``rst_n``.
+
+.. list-table:: Unit layouts of ``make pnr`` at 3.0 ns
+   :header-rows: 1
+
+   * - Unit
+     - Routed nets
+     - DRC
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - Cells
+     - Cell area (um2)
+     - Flow time
+   * - nb_maint
+     - 6,705 of 6,705
+     - 0
+     - 831.1 / 0.0
+     - 998.5 / 0.0
+     - 8.9
+     - 1.6
+     - 5,990
+     - 825.3
+     - 50 min
+   * - nb_learn_regs
+     - 5,727 of 5,727
+     - 0
+     - 1,030.8 / 0.0
+     - 1,094.5 / 0.0
+     - 16.6
+     - 5.3
+     - 5,567
+     - 718.6
+     - 22 min
+
+Both units meet every criterion. The clock tree of ``nb_maint`` has an
+insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
+``nb_learn_regs`` 133 to 156 ps at WC. The worst setup path of ``nb_maint``
+is a port path (``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and
+its worst hold figures are the removal checks of ``rst_n`` at the reclaim
+flops. The cell counts include the buffers, hold cells and clock tree of the
+layout, so they are above the counts of the same runs after synthesis (4,900
+and 4,795).
+
+The next unit, ``nb_regs`` (9,789 cells after synthesis), was still in
+detailed routing when these results were recorded, with 3,231 violations
+after the first router pass. After global routing the flow's own metrics
+(``5_1_grt.json``) gave a setup slack of 164.0 ps and a hold slack of
+13.9 ps, with no negative TNS. ``nb_learn``, ``nb_issue_arb`` and
+``nb_ingress`` were not reached.
+
+Our first layout of ``nb_maint`` used the older port model, a virtual clock
+with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
+inserted 1,279 hold buffers, left the worst at -81.5 ps and stopped at its
+buffer limit (``RSZ-0060``). That run led to the ``-reference_pin`` model
+described under Constraints.
+
+Gate-level check
+----------------
+
+``make gate`` simulates the routed netlist of ``nb_learn_regs``
+(``6_final.v``) in Icarus with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``), beside the RTL of the same
+unit. Every flop of the netlist starts unknown. The testbench holds reset for
+four cycles with the inputs idle, then drives random APB setup and access
+phases to the learning registers and counters, random learning events and
+verdicts for 2,000 cycles. In every cycle after reset it checks that every
+output of the netlist is known and equal to the RTL's, and it also requires
+that some reads return non-zero data. Inputs change on the falling edge,
+because the zero-delay clock tree of the netlist could otherwise let an input
+reach a flop ahead of its clock.
+
+On the routed ``nb_learn_regs`` above, ``make gate`` printed ``TEST PASSED``
+with seeds 1, 2 and 3 (no unknown output, no mismatch, 1,249 to 1,321 reads
+with data). To see that the check can fail, we swapped one inverter of a copy
+of the netlist for a buffer, and the run reported 17 mismatches. Faults in the
+upper bits of the 32-bit counters would go unseen, because 2,000 cycles do not
+reach them.
+
+``make gate-slice`` runs the same X check on the synthesized netlist of the
+whole 256 KiB slice (``make -C syn synth SYNTH_SETS=256``), with simple
+models of the fakeram and fakeregfile macros in ``dv/gate/asap7_macros.v``.
+It holds reset for eight cycles with every input idle, checks the valid,
+ready, interrupt and last outputs for 40 cycles, and reads ``NB_LEARN_CTRL``
+over APB.
+
 Not run
 =======
 
 * ``make synth`` at full size after the ``sf_line_q`` fix and the data-bank
   line tag.
 * An out-of-context run of ``nb_data_bank`` on the current RTL.
-* A layout of the whole 256 KiB slice. At 682,636 cells the slice is 17 times the 40,000 cells past which the layout
-  may go unit by unit, so ``make pnr`` is not the way to lay it out on these
-  machines, and it was not started. The ``unit`` target with
-  ``UNIT_STAGE=finish`` lays out one unit from the same config and SDC, but
-  no unit layout was run with the current RTL and constraints, so no unit has
-  a routed result to report.
-* The gate-level test of the synthesized netlist, because no netlist exists.
+* A layout of the whole 256 KiB slice (see Layout).
+* Layouts of the units past 40,000 cells, and of the units listed in
+  ``syn/units.txt`` that the Layout table does not show yet.
+* ``make gate-slice`` to the end. On a 256 KiB slice netlist of 95 MB, the
+  Icarus compiler held 3.4 GB after two minutes in a first try, which we
+  stopped because the shared machine had no memory left. A second try under
+  a 7.5 GB address-space limit ran out of memory (``std::bad_alloc``) after
+  101 s of compiling. The slice check needs a machine with more memory, or a
+  simulator that compiles the netlist in less.
+* A top-level test on the synthesized netlist of the slice.
 * Recovery and removal of the reset before placement, by design of the
   synthesis report.
 * Timing of the full-size slice after placement. The full size is only
