@@ -537,7 +537,9 @@ check of ``rst_n``.
      - 718.6
      - 22 min
 
-Both units meet every criterion. The clock tree of ``nb_maint`` has an
+Both units meet every criterion. The ``nb_maint`` layout was made from its
+RTL before the walks gained their queue of busy ways, so the current
+``nb_maint`` (with the queue) has not been laid out. The clock tree of ``nb_maint`` has an
 insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
 ``nb_learn_regs`` 133 to 156 ps at WC. The worst setup path of ``nb_maint``
 is a port path (``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and
