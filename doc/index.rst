@@ -25,3 +25,4 @@ review lists the faults found in the architecture and where each is covered.
    protocol_models
    design_review
    formal
+   verification

@@ -1,0 +1,635 @@
+############
+Verification
+############
+
+We verify the slice at two levels. One top-level testbench drives the whole
+slice through its ports, and a few unit testbenches drive the units that are
+hardest to reach from outside. Expected values come from the transaction-level
+reference model, from a scoreboard or from a model of the rule inside the
+test, all written from the interface specification, never from the RTL.
+Assertions in the checker modules of ``rtl/chk`` are bound into the RTL and
+run in every simulation.
+
+Testbench
+=========
+
+``tb_top`` instantiates one slice at the pnr size (``LLC_SETS`` = 256) with
+the array backdoor compiled in, and surrounds it with the models below. One
+binary runs every top-level test, picked with ``+test=<name>`` and seeded with
+``+seed=<n>``. Verilator starts every flop and memory from a random value
+(``--x-initial unique``), so each test also checks that nothing relies on an
+initial value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Part
+     - What it does
+   * - ``nb_l2_cluster``
+     - Sixteen ``nb_l2_bfm`` L2 models on the shared upstream channels. Each is
+       a MESI cache with a capacity the test sets, keeps the reuse class of
+       every line, obeys the published verdicts, answers snoops from its
+       eviction buffer and holds credits. The cluster also checks the channel
+       rules that are not per core (one line of DAT at a time, no dead flag in
+       a sample set).
+   * - ``nb_coh_scoreboard``
+     - Keeps every line's value in coherence order. Every fill, snoop answer
+       and atomic old value is checked as it arrives, and at the end memory
+       is compared with it.
+   * - ``nb_ref_model``
+     - Transaction-level model of the slice with one request in flight: LLC
+       and SF rows, victim choice, dead hints, bypass, partitions, learning
+       counters, verdicts and statistics registers. The policy tests compare
+       it with the arrays and registers after every request.
+   * - ``nb_ref_features``
+     - Reference behaviour of atomics, I/O bursts, partition limits and the
+       register map.
+   * - ``nb_axi_mem``
+     - AXI4 memory with random latency, backpressure per channel, reordering
+       and interleaving, poison and read errors on request. It fails an AR of
+       a line whose write still waits for its B.
+   * - ``nb_io_bfm``, ``nb_apb_bfm``
+     - Masters for the I/O slave port and the registers
+   * - ``nb_reset_port_chk``
+     - No port moves a transfer during reset or the initialization walk
+   * - ``nb_cover_mon``
+     - Cover points seen at the ports (see `Cover points`_)
+
+A channel gate in ``tb_top`` can hold any upstream channel, which is how the
+race tests choose an order. Every test ends with a full flush through the
+registers, after which the LLC and SF must be empty and memory alone must
+equal the scoreboard. A test that checks every snoop against its own
+one-request model (``top_policy_exact``) skips this with ``+no_final_flush``.
+A cycle watchdog fails a test that stops making progress.
+
+The unit testbenches each have their own model of the unit's rules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit testbench
+     - Checks
+   * - ``tb_tag_pipe``
+     - The tag pipeline with the testbench playing the arbiter and the
+       trackers
+   * - ``tb_trackers``
+     - The tracker file against a tracker model
+   * - ``tb_line_buf``
+     - Every writer and reader port of the line buffers against a copy of
+       every line
+   * - ``tb_data_array``
+     - The data banks with SECDED, poison and scrub writes
+   * - ``tb_egress``
+     - DAT and RSP merging from banks and trackers under L2 backpressure
+   * - ``tb_mem_port``
+     - The AXI master against a random AXI slave
+   * - ``tb_srrip``
+     - SRRIP and SF victim choices against models of the rules
+   * - ``tb_sample_set``
+     - The sample-set rule per 1,024 sets and per bank at both sizes
+   * - ``tb_learn``, ``tb_verdict``
+     - Class counters, saturation, halving, threshold and verdict sideband
+   * - ``tb_learn_regs``
+     - Learning and statistics registers against a model of the map
+   * - ``tb_part``
+     - Reclaim decisions and the occupancy recount
+   * - ``tb_ram``, ``tb_ram_tiles``
+     - The RAM wrappers, their simulation models, backdoor and macro tiling
+
+``make test`` builds everything and runs the unit testbenches and every line
+of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
+listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
+fail the run.
+
+Test plan
+=========
+
+The tables list the tests by feature area. A test can serve several areas
+and is listed where it aims. Seeds are those of ``top_tests.txt``.
+
+Coherence flows
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_smoke``
+     - A miss, a store, its dirty eviction into the LLC and a hit by another
+       core
+   * - ``top_flows``
+     - Each row of the read, Upgrade, WriteBack and EvictNotice tables once,
+       including a stale WriteBack
+   * - ``top_two_core_races``
+     - ReadUnique against ReadShared, two Upgrades, and Upgrade against
+       ReadUnique in both orders
+   * - ``top_upgrade_grant_compack``
+     - The line stays blocked until the UpgradeGrant's CompAck arrives
+   * - ``top_evict_cross_backinval``
+     - EvictNotice and dirty WriteBack crossing a back-invalidation, in both
+       orders
+   * - ``top_r2_sf_victim_busy``
+     - A busy SF way is never taken as a victim
+   * - ``top_cross_victim_retry``
+     - A read that needs a way of a full SF set retries until a tracker
+       retires
+   * - ``top_random_16core`` (seeds 1 to 4)
+     - Sixteen cores over more lines than the SF and LLC hold, backpressure
+       on every channel, reordering memory
+   * - ``top_random_hot`` (seeds 1 to 4)
+     - Sixteen cores on two LLC sets and four SF sets, so back-invalidations,
+       chains and forwards happen all the time
+   * - ``top_r7_final_flush``
+     - The final flush with lines in M in the L2s, dirty in the LLC and in
+       memory alone, and full SF sets
+
+Hazards and forwarding
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_miss_on_dirty_wbb``
+     - A read that misses on a line dirty in a WBB, before and after the W
+       beats have gone
+   * - ``top_fwd_pin_wbb``
+     - A WBB stays pinned until a forwarding read has copied both beats
+   * - ``top_fwd_stale_wbb``
+     - A read must take the newer LLC copy, not an older WBB (known issue,
+       the window is not reached)
+   * - ``top_r4_forward_wake``
+     - A second memory write of a forwarded line waits for the first one's B
+   * - ``top_mem_write_chain_order``
+     - Two writes of one line reach memory in chain order (known issue, the
+       window is not reached)
+   * - ``top_r1_mem_write_order``
+     - No read of a line overtakes its pending memory write
+   * - ``top_repass_after_insert``
+     - A woken EvictNotice does not pass a back-invalidation inserted ahead
+       of it
+   * - ``top_victim_ahead_of_waiter``
+     - A back-invalidation is inserted ahead of a waiting read of the same
+       line
+   * - ``top_r3_llc_victim_busy``
+     - An LLC way owned by a waiting atomic or stash is never taken or
+       touched
+
+Unit testbenches: ``tb_trackers``, ``tb_line_buf``.
+
+Replacement and learning
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_policy_exact``
+     - Every victim way, hint, bypass and counter against the reference
+       model, one request at a time, in dynamic and static mode
+   * - ``top_policy_hits``
+     - Total LLC hits under full traffic within 2% of the model replayed in
+       port handshake order
+   * - ``top_policy_verdict_128``
+     - The verdict comes at the 128th sample eviction and not before, within
+       8 cycles of its WbAck
+   * - ``top_policy_saturation``
+     - An L counter saturates at 255 and halves to 127
+   * - ``top_policy_dead_hint``
+     - A dead notice for a resident line sets RRPV 3, and one for a line
+       already victimized changes nothing but the SF
+   * - ``top_learn_halving_random``
+     - Sixteen cores of random traffic on the sample sets until they halve.
+       Every verdict vector and, at the end, every core's counters are
+       predicted by a reference model fed with the slice's learning events,
+       and the events are checked against the ports.
+
+Unit testbenches: ``tb_srrip``, ``tb_sample_set``, ``tb_learn``,
+``tb_verdict``, ``tb_learn_regs``.
+
+Note that ``top_learn_halving_random`` takes its learning events from the
+slice (``pipe_lrn_evt_p5``), because under full traffic no model can say
+which WriteBacks are stale. What it checks independently is the counting,
+halving, threshold and publication, and at the ports that every sample-set
+read hit event matches a DAT line with ``c4`` set and that no class counts
+more evictions than were sent.
+
+Bypass and allocation
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_policy_exact``
+     - Allocation and bypass of live and dead WriteBacks, hits and misses,
+       against the model
+   * - ``top_policy_hits``
+     - Dead notices, dead WriteBacks and their bypasses under full traffic
+   * - ``top_io_stash_at_limit``
+     - A stash replaces its own partition's line at the limit, or goes to
+       memory without a candidate
+   * - ``top_r1_mem_write_order``
+     - Atomic results that bypass the LLC because no partition may allocate
+
+Partitions
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_part_smoke``
+     - Allocation beyond a limit replaces the partition's own lines, and a
+       narrowed mask is enforced by the reclaim walk
+   * - ``top_r9_partition_change``
+     - A mask move and a limit drop under another partition's traffic, with
+       every reclaimed line's data in memory
+   * - ``top_reclaim_mask_change``
+     - A mask change while a reclaim walk runs starts a second walk
+   * - ``top_uc4_partitions_stash``
+     - Four partitions under sixteen cores with masks and limits changing,
+       checked every cycle
+   * - ``top_r12_tag_ue_occupancy``
+     - Occupancy after a tag double-bit error, recounted by a walk and by a
+       flush
+   * - ``top_amo_reclaim``
+     - A reclaim walk passes over a way an atomic owns and comes back to it
+
+Unit testbench: ``tb_part``.
+
+I/O and stash
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_io_smoke``
+     - Full and partial writes with and without stash, reads of owned lines,
+       same-ID writes, WRAP and FIXED bursts answered with SLVERR
+   * - ``top_io_stash_modified``
+     - Partial stashes merged with data from an L2 in M, a dirty LLC copy and
+       memory
+   * - ``top_io_random``
+     - Four I/O streams beside sixteen cores, every fill and I/O read
+       checked against the line's history
+   * - ``top_io_cap``
+     - The slave never holds more line operations than ``IO_CAP``
+   * - ``top_io_same_line_ids``
+     - Two writes to one line, in order with one AWID and atomic per line
+       with two
+   * - ``top_io_read_vs_read_unique``
+     - An I/O read and a ReadUnique of an owned line, either order
+   * - ``top_r5_io_same_id_order``
+     - Producer and consumer: a payload write and a descriptor stash with
+       one AWID
+   * - ``top_uc4_partitions_stash``
+     - A stash to a line held in M invalidates the holder and hits on the
+       next read
+
+Atomics
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_amo_smoke``
+     - Atomics on a miss, on a line held in M by another core or by the
+       requester, on LLC hits, misaligned, and two at once
+   * - ``top_amo_ops``
+     - Every operation at 32 and 64 bits on signed and unsigned edges, from
+       an owner, the LLC and memory
+   * - ``top_amo_holder``
+     - The requester holds the line in S, E or M
+   * - ``top_amo_random``
+     - Atomics mixed into sixteen-core random traffic
+   * - ``top_amo_race_smoke``, ``top_amo_upgrade_race``
+     - An atomic racing an Upgrade, in both orders
+   * - ``top_amo_victim_ahead_of_waiter``
+     - A victim buffer goes ahead of a waiting atomic
+   * - ``top_amo_flush``
+     - Atomics while a full flush runs write their results to memory
+
+Maintenance, flush and registers
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_maint_smoke``
+     - Range clean and clean-invalidate, set/way clean-invalidate and
+       command rejection
+   * - ``top_maint_share``
+     - A range clean-invalidate beside LLC hit traffic finishes within its
+       share of pipeline slots
+   * - ``top_flush_smoke``
+     - A full flush with dirty lines in the LLC and the L2s
+   * - ``top_flush_traffic``
+     - A full flush under eight cores of random traffic
+   * - ``top_flush_under_traffic``
+     - A full flush under sixteen cores, which keep running throughout
+   * - ``top_registers``
+     - Reset values, writable fields, strobes, read-only registers and
+       PSLVERR on unmapped addresses
+
+Every test also ends with a full flush (see `Testbench`_).
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_r8_poison_wb``
+     - Poison from RUSER, a data double-bit error and an AXI read error
+       travels per beat
+   * - ``top_tag_sf_ue_poison``
+     - Tag and SF double-bit errors: invalidation, damaged marks, poisoned
+       reads, counters and interrupts, and clearing the marks
+   * - ``top_uc5_error_injection``
+     - Errors injected in every array under sixteen cores, corrected or
+       poisoned, counted once, with the first-error record
+   * - ``top_scrub_smoke``, ``top_scrub_errors``
+     - The patrol scrubber corrects single-bit errors and poisons double-bit
+       ones, each counted once
+
+Unit testbench: ``tb_data_array``.
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_reset_under_traffic``
+     - Reset in sixteen-core traffic, then a request presented during the
+       walk is taken in its last cycle
+   * - ``top_reset_points``
+     - Reset with the MSHRs nearly all taken, with an AXI burst half done,
+       and during the walk of the previous reset
+   * - ``top_r15_reset_axi_busy``
+     - Reset with memory reads and writes and I/O reads and writes all in
+       flight
+
+The slice has one reset domain, so every reset is of the whole slice.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_hit_latency``
+     - Unloaded hit latency of at most 12 cycles to the first beat, in each
+       bank
+   * - ``top_hit_bandwidth``
+     - Random hits over all banks carry at least 90% of a line every two
+       cycles
+   * - ``top_r11_mem_bandwidth``
+     - The AXI R channel is busy at least 85% of the cycles against a
+       60-cycle memory
+
+Coverage
+========
+
+``make coverage`` runs every test again on builds with line, branch and
+user cover-point counters, merges the data and prints the figures of
+``rtl/`` with ``dv/coverage/report.py``. The target is 90% of lines and of
+branches, and every declared cover point hit. Lines excluded from the figures
+are listed with their reason in ``dv/coverage/exclusions.txt``. A cover point
+that is never hit stays declared and is written down below with its reason.
+
+Cover points
+------------
+
+Cover points are plain ``cover property`` statements, each a boolean or a
+short ``##1`` sequence, because Verilator does not check the sequence
+operators ``or``, ``within`` or ``[->N]``. Those visible at the ports are in
+``dv/tb/nb_cover_mon.sv``, bound into ``tb_top``. Those that need the state a
+pass reads are in the checker modules, built from the signals the checkers
+already receive, so the unit testbenches that bind a checker count its
+points too. A point counts as hit when any test hit it.
+
+In ``nb_tag_pipe_chk`` a point is taken in the cycle a pass is in P4 and takes
+effect, that is, it is not a waiting pass. "Others" are the holders other than
+the requesting core, and "owner" is another core holding the line exclusively.
+
+.. list-table:: Decision rows (``nb_tag_pipe_chk``)
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Point
+     - Shows
+   * - ``cp_read_shared_no_holder``
+     - ReadShared with no other holder
+   * - ``cp_read_shared_shared_holders``
+     - ReadShared with sharers and no owner
+   * - ``cp_read_shared_exclusive_owner``
+     - ReadShared with an owner, which gets SnpShared
+   * - ``cp_read_shared_llc_hit_no_holder``
+     - ReadShared hit in the LLC with no other holder
+   * - ``cp_read_unique_no_holder``
+     - ReadUnique with no other holder
+   * - ``cp_read_unique_shared_holders``
+     - ReadUnique that invalidates sharers
+   * - ``cp_read_unique_exclusive_owner``
+     - ReadUnique that invalidates an owner
+   * - ``cp_upgrade_in_presence_alone``
+     - Upgrade from the only holder
+   * - ``cp_upgrade_in_presence_with_sharers``
+     - Upgrade that invalidates other sharers
+   * - ``cp_upgrade_not_in_presence``
+     - Upgrade handled as a ReadUnique after a race
+   * - ``cp_atomic_llc_hit``, ``cp_atomic_llc_miss``
+     - Atomic on an LLC hit and on a miss
+   * - ``cp_atomic_with_holders``
+     - Atomic on a line that L2s hold
+   * - ``cp_writeback_stale``, ``cp_notice_stale``
+     - WriteBack and EvictNotice from a core not in presence
+   * - ``cp_writeback_hit_live``, ``cp_writeback_hit_dead``
+     - WriteBack hit, live and with a dead flag
+   * - ``cp_notice_hit_live``, ``cp_notice_hit_dead``
+     - EvictNotice hit, live and with the dead hint
+   * - ``cp_notice_miss_live``
+     - EvictNotice miss without a dead flag
+   * - ``cp_dead_hint_line_already_victimized``
+     - Dead EvictNotice that misses in the LLC (corner case)
+   * - ``cp_writeback_miss_live_allocates``
+     - Live WriteBack miss that allocates
+   * - ``cp_writeback_miss_live_bypasses``
+     - Live WriteBack miss without a candidate
+   * - ``cp_writeback_dirty_miss_dead_allocates``
+     - Dead dirty WriteBack miss into an allowed invalid way
+   * - ``cp_writeback_dirty_miss_dead_to_memory``
+     - Dead dirty WriteBack miss sent to memory
+   * - ``cp_writeback_clean_miss_dead_dropped``
+     - Dead clean WriteBack miss dropped
+   * - ``cp_writeback_allocates_over_valid_victim``
+     - WriteBack allocation that replaces a valid line
+
+.. list-table:: Other internal points
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Point
+     - Shows
+   * - ``cp_read_forwarded_from_wbb``
+     - P1 grants a read a forward from a WBB
+   * - ``cp_miss_on_line_dirty_in_wbb``
+     - A read's plan keeps a forward from a WBB (corner case)
+   * - ``cp_pass_waits_on_busy_way``
+     - A pass waits because every candidate way is busy
+   * - ``cp_snoop_filter_victim_back_invalidated``
+     - An SF victim becomes a back-invalidation with snoop targets
+   * - ``cp_stash_to_owned_line``, ``cp_stash_llc_miss``
+     - Stash to a line an L2 holds exclusively, and a stash that misses
+   * - ``cp_io_write_without_stash_llc_hit``
+     - I/O write without the hint updating an LLC copy
+   * - ``cp_io_read_with_holders``
+     - I/O read of a line that L2s hold
+   * - ``cp_range_clean``, ``cp_range_clean_invalidate``
+     - Range maintenance passes
+   * - ``cp_setway_clean``, ``cp_setway_clean_invalidate``
+     - Set/way maintenance passes
+   * - ``cp_reclaim_walk_step``, ``cp_reclaim_walk_evicts_line``
+     - A reclaim walk step, and one that removes a line
+   * - ``cp_flush_step_beside_core_request``
+     - A flush step in P4 while a core request issues (flush under traffic)
+   * - ``cp_flush_step_cleans_dirty_line``
+     - A flush step on a dirty line
+   * - ``cp_scrub_pass``
+     - A patrol scrub pass
+   * - ``cp_halving_with_its_increment`` (``nb_learn_chk``)
+     - A sample eviction that wraps the count, so the halving meets its own
+       increment (corner case)
+   * - ``cp_event_while_verdict_computed``
+     - A learning event in the cycle after a halving
+   * - ``cp_sample_read_hit_counted``
+     - A sample-set read hit on a class below C4
+   * - ``cp_class_declared_dead``, ``cp_dynamic_shift_above_eight``
+     - A class found dead, and a threshold shift of 9 or 10
+   * - ``cp_verdict_published``
+     - A verdict pulse from the learning block
+   * - ``cp_atomic_ahead_of_upgrade``, ``cp_upgrade_ahead_of_atomic``
+       (``nb_trackers_chk``)
+     - An atomic and an Upgrade of one line chained, in each order (corner
+       case)
+   * - ``cp_stash_to_modified_line``
+     - A stash tracker gets dirty data from a snooped L2 (corner case)
+   * - ``cp_snoop_answer_from_eviction_buffer``
+     - An owner answers a SnpShared with data and ``final_shared`` clear
+   * - ``cp_four_trackers_wait_on_lines``
+     - Four trackers blocked behind others at once
+   * - ``cp_all_mshrs_taken``
+     - No MSHR free
+   * - ``cp_reset_with_mshrs_nearly_full``
+     - A reset with at most 8 MSHRs free in the cycle before it
+
+.. list-table:: Port points (``nb_cover_mon``)
+   :header-rows: 1
+   :widths: 42 58
+
+   * - Point
+     - Shows
+   * - ``cp_dat_grant_shared``, ``cp_dat_grant_exclusive``,
+       ``cp_dat_grant_modified``
+     - DAT granting S, E and M
+   * - ``cp_dat_read_hit_c4``
+     - A read served from the LLC
+   * - ``cp_upgrade_grant``, ``cp_upgrade_grant_dirty``
+     - UpgradeGrant, and one that reports a dirty LLC copy
+   * - ``cp_request_error_answer``
+     - RSP error for a bad request
+   * - ``cp_snoop_shared``, ``cp_snoop_invalidate_by_request``,
+       ``cp_back_invalidation_snoop``
+     - SnpShared, SnpInvalidate from an MSHR and from a WBB
+   * - ``cp_snoop_answer_dirty_data``
+     - A snoop answer with dirty data
+   * - ``cp_notice_crosses_back_invalidation``
+     - A back-invalidation snoop reaches a core whose EvictNotice for the
+       line has been accepted and not yet acknowledged (corner case)
+   * - ``cp_writeback_crosses_back_invalidation``
+     - The same for a WriteBack
+   * - ``cp_eviction_crosses_request_snoop``
+     - The same for a request's SnpInvalidate
+   * - ``cp_atomic_add`` to ``cp_atomic_unsigned_max``
+     - Each of the seven atomic operations
+   * - ``cp_atomic_32_bit``, ``cp_atomic_64_bit``, ``cp_atomic_result``
+     - Both sizes, and an atomic result on DAT
+   * - ``cp_io_write_with_stash``, ``cp_io_write_without_stash``,
+       ``cp_io_write_partial_beat``, ``cp_io_read``
+     - I/O writes with and without the hint, a partial beat, a read
+   * - ``cp_io_write_slverr``, ``cp_io_read_slverr``
+     - SLVERR on each direction
+   * - ``cp_io_writes_share_an_id``
+     - A write accepted while another of its AWID is open
+   * - ``cp_memory_read_error``, ``cp_memory_write_error``
+     - ``rresp`` or ``bresp`` not OKAY
+   * - ``cp_memory_write_poisoned``, ``cp_dat_poisoned``
+     - Poison on W and on DAT
+   * - ``cp_error_logged_data_ce`` to ``cp_error_logged_io``
+     - One point per error kind: an APB read of its counter returns a
+       non-zero count
+   * - ``cp_interrupt_raised``
+     - ``slice_irq`` high
+   * - ``cp_verdict_pulse``, ``cp_verdict_pulse_with_dead_class``
+     - A verdict publication, and one with a dead class
+   * - ``cp_verdict_pulse_during_eviction``
+     - A pulse in the cycle a WB flit is accepted
+   * - ``cp_way_mask_write_under_traffic``, ``cp_limit_write_under_traffic``
+     - A mask or limit write while core reads are open
+   * - ``cp_reclaim_walk_seen_running``
+     - A status read shows ``RECLAIM_BUSY``
+   * - ``cp_core_request_while_flush_runs``,
+       ``cp_writeback_while_flush_runs``
+     - A REQ, or a dirty WriteBack, accepted between the full flush command
+       and the first status read without ``FLUSH_BUSY``
+   * - ``cp_<channel>_backpressure_held``
+     - For each of REQ, WB, SNPRSP, ACK, SNP, RSP, DAT, the five memory
+       channels and the five I/O channels: valid held with ready low for two
+       cycles, then the transfer
+   * - ``cp_reset_with_reads_in_flight``
+     - A reset while core reads are open
+   * - ``cp_reset_with_axi_burst_half_done``
+     - A reset between the two beats of a memory burst
+   * - ``cp_reset_with_memory_and_io_busy``
+     - A reset with memory reads, memory writes, I/O reads and I/O writes
+       all open
+   * - ``cp_reset_during_init_walk``
+     - A reset before the walk of the previous one ended
+   * - ``cp_request_held_through_walk``
+     - A REQ presented during the walk and taken as it ends
+   * - ``cp_dat_eight_beats_back_to_back``
+     - Eight DAT beats in consecutive cycles
+   * - ``cp_memory_read_sixteen_beats_back_to_back``
+     - Sixteen R beats in consecutive cycles
