@@ -70,6 +70,24 @@ module nb_learn_chk
     else $error("%m: class %0d dead without evictions", k);
   end
 
+  // Cover points
+  cp_halving_with_its_increment :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    event_wrap && pipe_lrn_evt_valid_p5 && pipe_lrn_evt_p5.evict && pipe_lrn_evt_p5.sample);
+  cp_event_while_verdict_computed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    event_wrap ##1 pipe_lrn_evt_valid_p5 && (pipe_lrn_evt_p5.read_hit || pipe_lrn_evt_p5.evict));
+  cp_sample_read_hit_counted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_lrn_evt_valid_p5 && pipe_lrn_evt_p5.read_hit && pipe_lrn_evt_p5.sample &&
+      (pipe_lrn_evt_p5.cls != NB_CLASS_C4));
+  cp_class_declared_dead :
+  cover property (@(posedge clk) disable iff (!rst_n) thr_valid_q && (dead != '0));
+  cp_dynamic_shift_above_eight :
+  cover property (@(posedge clk) disable iff (!rst_n) thr_valid_q && (thr_n_q > 4'd8));
+  cp_verdict_published :
+  cover property (@(posedge clk) disable iff (!rst_n) lrn_l2_verdict_valid);
+
 endmodule
 
 bind nb_learn nb_learn_chk u_chk (.*);

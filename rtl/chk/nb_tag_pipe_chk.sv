@@ -211,6 +211,186 @@ module nb_tag_pipe_chk
   ))
   else $error("tag pipe: no decision table for operation %0d", p4_op_q.op);
 
+  // ---------------------------------------------------------------------
+  // Cover points: decision rows at the pass that takes effect. A waiting
+  // pass changes nothing, so it is left out.
+
+  logic cover_effect;
+  logic cover_read_shared;
+  logic cover_read_unique;
+  logic cover_upgrade;
+  logic cover_atomic;
+  logic cover_writeback;
+  logic cover_notice;
+  logic cover_stale;
+  logic cover_dead;
+  logic cover_allocated;
+
+  function automatic logic line_allocated();
+    for (int way = 0; way < NB_LLC_WAYS; way++) begin
+      if (dec_llc_next[way].valid && (dec_llc_next[way].tag == nb_llc_tag_of(p4_op_q.line)))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  assign cover_effect = p4_valid_q && !(pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.repass);
+  assign cover_read_shared = cover_effect && (p4_op_q.op == NB_OP_READ_SHARED);
+  assign cover_read_unique = cover_effect && (p4_op_q.op == NB_OP_READ_UNIQUE);
+  assign cover_upgrade = cover_effect && (p4_op_q.op == NB_OP_UPGRADE);
+  assign cover_atomic = cover_effect && (p4_op_q.op == NB_OP_ATOMIC);
+  assign cover_writeback = cover_effect && (p4_op_q.op == NB_OP_WRITE_BACK);
+  assign cover_notice = cover_effect && (p4_op_q.op == NB_OP_EVICT_NOTICE);
+  assign cover_stale = !p4_look_q.sf_hit || !p4_look_q.in_presence;
+  assign cover_dead = p4_rec_q.dead && !p4_look_q.sample;
+  assign cover_allocated = !p4_look_q.llc_hit && line_allocated();
+
+  // Reads
+  cp_read_shared_no_holder :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_read_shared && (p4_look_q.others == '0));
+  cp_read_shared_shared_holders :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_read_shared && (p4_look_q.others != '0) && !p4_look_q.owner);
+  cp_read_shared_exclusive_owner :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_read_shared && p4_look_q.owner);
+  cp_read_shared_llc_hit_no_holder :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_read_shared && p4_look_q.llc_hit && (p4_look_q.others == '0));
+  cp_read_unique_no_holder :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_read_unique && (p4_look_q.others == '0));
+  cp_read_unique_shared_holders :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_read_unique && (p4_look_q.others != '0) && !p4_look_q.owner);
+  cp_read_unique_exclusive_owner :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_read_unique && p4_look_q.owner);
+  cp_upgrade_in_presence_alone :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_upgrade && p4_look_q.in_presence && (p4_look_q.others == '0));
+  cp_upgrade_in_presence_with_sharers :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_upgrade && p4_look_q.in_presence && (p4_look_q.others != '0));
+  cp_upgrade_not_in_presence :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_upgrade && !p4_look_q.in_presence);
+
+  // Atomics
+  cp_atomic_llc_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_atomic && p4_look_q.llc_hit);
+  cp_atomic_llc_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_atomic && !p4_look_q.llc_hit);
+  cp_atomic_with_holders :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_atomic && p4_look_q.sf_hit && (p4_look_q.presence != '0));
+
+  // WriteBack and EvictNotice, one point per row of the allocation table
+  cp_writeback_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_writeback && cover_stale);
+  cp_notice_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_notice && cover_stale);
+  cp_writeback_hit_live :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && p4_look_q.llc_hit && !cover_dead);
+  cp_writeback_hit_dead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && p4_look_q.llc_hit && cover_dead);
+  cp_notice_hit_live :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_notice && !cover_stale && p4_look_q.llc_hit && !cover_dead);
+  cp_notice_hit_dead :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_notice && !cover_stale && p4_look_q.llc_hit && cover_dead);
+  cp_notice_miss_live :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_notice && !cover_stale && !p4_look_q.llc_hit && !cover_dead);
+  cp_dead_hint_line_already_victimized :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_notice && !cover_stale && !p4_look_q.llc_hit && cover_dead);
+  cp_writeback_miss_live_allocates :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && !p4_look_q.llc_hit && !cover_dead && cover_allocated);
+  cp_writeback_miss_live_bypasses :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && !p4_look_q.llc_hit && !cover_dead && !cover_allocated);
+  cp_writeback_dirty_miss_dead_allocates :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && !p4_look_q.llc_hit && cover_dead && p4_rec_q.dirty &&
+      cover_allocated);
+  cp_writeback_dirty_miss_dead_to_memory :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && !p4_look_q.llc_hit && cover_dead && p4_rec_q.dirty &&
+      !cover_allocated);
+  cp_writeback_clean_miss_dead_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && !cover_stale && !p4_look_q.llc_hit && cover_dead && !p4_rec_q.dirty);
+  cp_writeback_allocates_over_valid_victim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_writeback && cover_allocated && p4_look_q.llc_vic_found && !p4_look_q.llc_vic_invalid);
+
+  // Hazards: a read that misses takes its data from a write-back buffer
+  cp_read_forwarded_from_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_all_p1_valid && pipe_all_p1_result.fwd && (pipe_all_p1_result.outcome == NB_P1_PROCEED));
+  cp_miss_on_line_dirty_in_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.fwd_valid);
+  cp_pass_waits_on_busy_way :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.repass);
+  cp_snoop_filter_victim_back_invalidated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pipe_trk_alloc_valid_p4 && (pipe_trk_alloc_rec_p4.op == NB_OP_DATA_WRITE) &&
+      (pipe_trk_alloc_plan_p4.snoop_targets != '0));
+
+  // I/O and stash
+  cp_stash_to_owned_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_IO_WRITE) && p4_rec_q.stash && p4_look_q.owner);
+  cp_stash_llc_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_IO_WRITE) && p4_rec_q.stash && !p4_look_q.llc_hit);
+  cp_io_write_without_stash_llc_hit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_IO_WRITE) && !p4_rec_q.stash && p4_look_q.llc_hit);
+  cp_io_read_with_holders :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_IO_READ) && p4_look_q.sf_hit);
+
+  // Maintenance, reclaim, flush and scrub passes
+  cp_range_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_LINE) && !p4_rec_q.maint_inval);
+  cp_range_clean_invalidate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_LINE) && p4_rec_q.maint_inval);
+  cp_setway_clean :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) && (p4_op_q.maint_kind == NB_MAINT_CLEAN));
+  cp_setway_clean_invalidate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
+      (p4_op_q.maint_kind == NB_MAINT_CLEAN_INVAL));
+  cp_reclaim_walk_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) && (p4_op_q.maint_kind == NB_MAINT_RECLAIM));
+  cp_reclaim_walk_evicts_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
+      (p4_op_q.maint_kind == NB_MAINT_RECLAIM) && p4_llc_q[p4_op_q.setway_way].valid &&
+      !dec_llc_next[p4_op_q.setway_way].valid);
+  cp_flush_step_beside_core_request :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
+      (p4_op_q.maint_kind == NB_MAINT_FLUSH_LLC) && arb_pipe_valid_p0 &&
+      (arb_pipe_op_p0.src == NB_SRC_CORE));
+  cp_flush_step_cleans_dirty_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cover_effect && (p4_op_q.op == NB_OP_MAINT_SETWAY) &&
+      (p4_op_q.maint_kind == NB_MAINT_FLUSH_LLC) && p4_llc_q[p4_op_q.setway_way].valid &&
+      p4_llc_q[p4_op_q.setway_way].dirty);
+  cp_scrub_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_effect && (p4_op_q.op == NB_OP_SCRUB));
+
 endmodule
 
 bind nb_tag_pipe nb_tag_pipe_chk #(.LLC_SETS(LLC_SETS)) u_chk (.*);

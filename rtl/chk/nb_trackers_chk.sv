@@ -535,6 +535,44 @@ module nb_trackers_chk
       slice_l2_snp_msg
   ));
 
+  // ---------------------------------------------------------------------
+  // Cover points
+
+  function automatic logic chained(nb_pipe_opcode_e first, nb_pipe_opcode_e second);
+    for (int t = 0; t < NB_TRACKERS; t++) begin
+      if (busy[t] && succ_valid[t] && (rec[t].op == first) && (rec[succ[t]].op == second))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int unsigned waiters();
+    int unsigned count = 0;
+    for (int t = 0; t < NB_TRACKERS; t++) count += 32'(busy[t] && blocked[t]);
+    return count;
+  endfunction
+
+  cp_atomic_ahead_of_upgrade :
+  cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_ATOMIC, NB_OP_UPGRADE));
+  cp_upgrade_ahead_of_atomic :
+  cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_UPGRADE, NB_OP_ATOMIC));
+  cp_stash_to_modified_line :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && ing_trk_snp_answer.dirty &&
+      (rec[ing_trk_snp_answer.trk].op == NB_OP_IO_WRITE) && rec[ing_trk_snp_answer.trk].stash);
+  cp_snoop_answer_from_eviction_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && !ing_trk_snp_answer.final_shared &&
+      (rec[ing_trk_snp_answer.trk].op == NB_OP_READ_SHARED));
+  cp_four_trackers_wait_on_lines :
+  cover property (@(posedge clk) disable iff (!rst_n) waiters() >= 4);
+  cp_all_mshrs_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_arb_mshr_free_cnt == '0);
+
+  // Sampled in the first clock of a reset, from the cycle before it
+  cp_reset_with_mshrs_nearly_full :
+  cover property (@(posedge clk) !rst_n && $past(rst_n) && ($past(trk_arb_mshr_free_cnt) <= 7'd8));
+
 endmodule
 
 bind nb_trackers nb_trackers_chk u_chk (.*);
