@@ -1,0 +1,3 @@
+// Top-level tests: coverage closure
+
+`include "top_learn_halving_random.svh"
