@@ -130,7 +130,7 @@ task automatic top_learn_halving_random();
   bit known;
 
   wait_init();
-  operations = 190;
+  operations = 300;
   tags = 40;
   void'($value$plusargs("ops=%d", operations));
   u_halving_ref.ref_reset();
