@@ -47,8 +47,8 @@ initial value.
        register map.
    * - ``nb_axi_mem``
      - AXI4 memory with random latency, backpressure per channel, reordering
-       and interleaving, poison and read errors on request. It fails an AR of
-       a line whose write still waits for its B.
+       and interleaving, and poison, read errors and write errors on request.
+       It fails an AR of a line whose write still waits for its B.
    * - ``nb_io_bfm``, ``nb_apb_bfm``
      - Masters for the I/O slave port and the registers
    * - ``nb_reset_port_chk``
