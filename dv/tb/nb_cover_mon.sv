@@ -118,11 +118,7 @@ module nb_cover_mon
   assign apb_read    = apb_slice_psel && apb_slice_penable && slice_apb_pready && !apb_slice_pwrite;
   assign apb_write   = apb_slice_psel && apb_slice_penable && slice_apb_pready && apb_slice_pwrite;
 
-  // Work in flight, counted from the handshakes. The counts are reset
-  // synchronously, so the first clock of a reset still sees what was in
-  // flight before it.
-  logic           rst_n_q;
-  logic           init_done_q;
+  // Work in flight, counted from the handshakes
   int             reads_open;
   int             mem_reads_open;
   int             mem_writes_open;
@@ -158,8 +154,6 @@ module nb_cover_mon
   endfunction
 
   always_ff @(posedge clk) begin
-    rst_n_q     <= rst_n;
-    init_done_q <= dut_init_done;
     if (!rst_n) begin
       reads_open            <= 0;
       mem_reads_open        <= 0;
@@ -465,19 +459,20 @@ module nb_cover_mon
     (slice_io_rvalid && !io_slice_rready) ##1 (slice_io_rvalid && !io_slice_rready)
       ##1 io_r_fire);
 
-  // Resets, sampled in their first clock from what was in flight before.
-  // No disable here, because the reset is the event.
+  // Resets: the state in the last clock before rst_n is sampled low. The
+  // first term also needs rst_n high, so no point can be hit by the random
+  // start values before the power-on reset.
   cp_reset_with_reads_in_flight :
-  cover property (@(posedge clk) !rst_n && rst_n_q && (reads_open > 0));
+  cover property (@(posedge clk) (rst_n && (reads_open > 0)) ##1 !rst_n);
   cp_reset_with_axi_burst_half_done :
   cover property (@(posedge clk)
-    !rst_n && rst_n_q && (mem_write_burst_half || (mem_read_bursts_half > 0)));
+    (rst_n && (mem_write_burst_half || (mem_read_bursts_half > 0))) ##1 !rst_n);
   cp_reset_with_memory_and_io_busy :
   cover property (@(posedge clk)
-    !rst_n && rst_n_q && (mem_reads_open > 0) && (mem_writes_open > 0) && (io_reads_open > 0) &&
-      (io_writes_open > 0));
+    (rst_n && (mem_reads_open > 0) && (mem_writes_open > 0) && (io_reads_open > 0) &&
+      (io_writes_open > 0)) ##1 !rst_n);
   cp_reset_during_init_walk :
-  cover property (@(posedge clk) !rst_n && rst_n_q && !init_done_q);
+  cover property (@(posedge clk) (rst_n && !dut_init_done) ##1 !rst_n);
   cp_request_held_through_walk :
   cover property (@(posedge clk) disable iff (!rst_n)
     (l2_slice_req_valid && !slice_l2_req_ready && !dut_init_done) ##1 req_fire);

@@ -569,9 +569,10 @@ module nb_trackers_chk
   cp_all_mshrs_taken :
   cover property (@(posedge clk) disable iff (!rst_n) trk_arb_mshr_free_cnt == '0);
 
-  // Sampled in the first clock of a reset, from the cycle before it
+  // The first term needs rst_n high, so the random start values before the
+  // power-on reset cannot hit it
   cp_reset_with_mshrs_nearly_full :
-  cover property (@(posedge clk) !rst_n && $past(rst_n) && ($past(trk_arb_mshr_free_cnt) <= 7'd8));
+  cover property (@(posedge clk) (rst_n && (trk_arb_mshr_free_cnt <= 7'd8)) ##1 !rst_n);
 
 endmodule
 
