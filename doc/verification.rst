@@ -633,3 +633,73 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - Eight DAT beats in consecutive cycles
    * - ``cp_memory_read_sixteen_beats_back_to_back``
      - Sixteen R beats in consecutive cycles
+
+Results
+-------
+
+``make coverage JOBS=3`` on the branch's own build gave the figures below.
+Every test passed except the two listed in ``known_issues.txt``
+(``top_fwd_stale_wbb`` and ``top_mem_write_chain_order``), which write no
+coverage data and are left out of the figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Figure
+     - Measured (``make coverage``)
+     - Target
+     - Status
+   * - Lines of ``rtl/``
+     - 3,142 of 3,175 (99.0%)
+     - 90%
+     - met
+   * - Branches of ``rtl/``
+     - 1,139 of 1,168 (97.5%)
+     - 90%
+     - met
+   * - Cover points
+     - 125 of 135
+     - all
+     - unmet
+
+Ten points were never hit. They stay declared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point
+     - Reason
+   * - ``cp_error_logged_axi_write``, ``cp_memory_write_error``
+     - No test injects a ``bresp`` error, although the memory model can
+       (``mem_inject_write_error``)
+   * - ``cp_error_logged_protocol``
+     - No test sends a REQ without a credit, a reserved ``op`` or
+       ``amo_op``, a WB with a reserved class, a flit count that disagrees
+       with its header, or an unexpected SNPRSP or ACK
+   * - ``cp_setway_clean``
+     - The maintenance tests run set/way clean-invalidate but never set/way
+       clean
+   * - ``cp_upgrade_grant_dirty``
+     - No Upgrade from a sharer met a dirty LLC copy
+   * - ``cp_dynamic_shift_above_eight``
+     - No halving had C4 evictions under 1/256 of the sample evictions, which
+       a shift of 9 or 10 needs
+   * - ``cp_reset_with_memory_and_io_busy``
+     - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
+       its reset the port counts never showed memory reads, memory writes, I/O
+       reads and I/O writes all open. Not analysed further.
+   * - ``cp_ack_backpressure_held``, ``cp_mem_b_backpressure_held``
+     - The slice never held ACK ready or B ready low for two cycles with a
+       transfer waiting. The specification allows it but does not require it.
+   * - ``cp_io_ar_backpressure_held``
+     - No test held an I/O AR for two cycles with ``arready`` low. Not
+       analysed further.
+
+This run used the halving test at 190 operations per core, where five cores
+halved. It was then raised to 300, where all sixteen halve. The reset points
+of this run were still sampled from flops that start random before the
+power-on reset, so their hits may come from the power-on reset and are not
+counted as evidence. They were then rewritten as ``(rst_n && ...) ##1
+!rst_n`` and have not been measured since.
