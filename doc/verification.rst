@@ -684,8 +684,8 @@ Ten points were never hit. They stay declared.
    * - ``cp_upgrade_grant_dirty``
      - No Upgrade from a sharer met a dirty LLC copy
    * - ``cp_dynamic_shift_above_eight``
-     - No halving had C4 evictions under 1/256 of the sample evictions, which
-       a shift of 9 or 10 needs
+     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, and no
+       halving of any test came near that
    * - ``cp_reset_with_memory_and_io_busy``
      - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
        its reset the port counts never showed memory reads, memory writes, I/O
