@@ -23,3 +23,4 @@
 `include "tests_io.svh"
 `include "tests_maint.svh"
 `include "tests_walk.svh"
+`include "tests_cover.svh"
