@@ -133,8 +133,10 @@ module nb_decide
   nb_llc_entry_t vic_entry;
   nb_sf_entry_t  sf_vic_entry;
 
+  // P3 reads both victim entries out of the row, so the limit choice made in
+  // P4 only picks one of two registered entries instead of indexing the row
   assign hit_entry    = llc_row[look.llc_way];
-  assign vic_entry    = llc_row[look.llc_vic_way];
+  assign vic_entry    = look.llc_vic_entry;
   assign sf_vic_entry = sf_row[look.sf_vic_way];
 
   logic llc_damaged;

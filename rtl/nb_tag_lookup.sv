@@ -165,10 +165,12 @@ module nb_tag_lookup
     look.llc_vic_found   = llc_vic_found;
     look.llc_vic_invalid = llc_vic_invalid;
     look.llc_vic_way     = llc_vic_way;
+    look.llc_vic_entry   = llc_row[llc_vic_way];
     look.llc_vic_wait    = !llc_vic_found && ((alloc_mask & llc_busy) != '0);
     look.llc_aged_rrpv   = llc_aged;
     look.llc_own_found   = own_found;
     look.llc_own_way     = own_way;
+    look.llc_own_entry   = llc_row[own_way];
     look.llc_own_wait    = !own_found && ((alloc_mask & llc_busy) != '0);
     look.llc_own_aged_rrpv = own_aged;
     look.sf_vic_found    = sf_vic_found;

@@ -542,6 +542,7 @@ module nb_tag_pipe
       p4_look.llc_vic_found   = p4_look_q.llc_own_found;
       p4_look.llc_vic_invalid = 1'b0;
       p4_look.llc_vic_way     = p4_look_q.llc_own_way;
+      p4_look.llc_vic_entry   = p4_look_q.llc_own_entry;
       p4_look.llc_vic_wait    = p4_look_q.llc_own_wait;
       p4_look.llc_aged_rrpv   = p4_look_q.llc_own_aged_rrpv;
     end
