@@ -223,7 +223,8 @@ the successor flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
 ``u_trk/u_table/succ_valid``), and port paths have 230.3 ps. The full-size
 run was not repeated after the fix, so the full-size figure with the fix is
 inferred from the 256-set run below, which times the same logic apart from
-the array sizes.
+the array sizes. It was not rerun for the line tag of the bank requests or
+for the victim-entry change either.
 
 ================  =========  ========  ======
 Unit              Cells      Flops     Macros
@@ -248,43 +249,214 @@ top and others    391        35        0
 The 256 KiB slice
 -----------------
 
-The 256-set run of the RTL with the ``sf_line_q`` fix has 682,636 cells,
-80,519 flops and 165 macros, 17 times the 40,000 cells past which the layout
-plan lets the layout go unit by unit, and far above the 60,000 to 80,000
-cells the plan expected. At the WC corner before placement no setup endpoint
-fails. The worst path has 166.3 ps to spare, the same tracker-table path as at
-full size, and port paths have 269.8 ps. Hold before clock-tree synthesis is
-+0.6 ps at WC and -22.9 ps at BC, which the layout's hold repair is expected
-to fix, and the report counts 32,591 slew and 15 capacitance violations on
-nets that are left unbuffered until placement. This run predates two later
-changes, the line tag that every bank request now carries to the data bank
-(a 16-to-1 way select and a three-way source select ahead of the bank queue)
-and the formal checkers, which synthesis does not read, so the tag path is
-not yet timed. The run before the fix failed the same 504 ``sf_line_q``
-endpoints as the full size (-185,631.6 ps).
+Every figure in this section was measured with
+``make -C syn synth SYNTH_SETS=256 NUM_CORES=2``. We ran it twice on the RTL
+that carries the line tag with every data-bank request. The first run took
+that RTL as it was, and the second took it with the victim-entry change
+described below. The earlier runs, before the tag, are kept at the end.
 
-================  =========  ========  ======
-Unit              Cells      Flops     Macros
-================  =========  ========  ======
-u_trk             270,522    24,535    0
-u_tag_pipe        83,781     8,106     72
-u_data_array      64,026     9,136     64
-u_modify          45,210     6,033     0
-u_mem_port        42,998     7,119     0
-u_egress          40,488     8,275     0
-u_line_buf        34,224     2,915     16
-u_ingress         29,601     6,464     0
-u_io              24,730     3,604     13
-u_arb             16,201     40        0
-u_learn           10,981     1,484     0
-u_regs            9,903      1,096     0
-u_maint           4,986      969       0
-u_learn_regs      4,603      711       0
-top and others    382        32        0
-================  =========  ========  ======
+.. list-table:: 256 KiB slice, WC corner before placement (slack in ps)
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Setup WNS, WC
+     - Failing endpoints
+     - Hold WNS, WC
+     - Hold WNS, BC
+   * - line tag, victim entry read in P4
+     - 691,391
+     - 82,423
+     - 165
+     - 134.6
+     - 0
+     - 0.6
+     - -14.9
+   * - line tag, victim entry read in P3
+     - 693,239
+     - 82,513
+     - 165
+     - 268.9
+     - 0
+     - 0.6
+     - -14.9
+
+No setup endpoint fails in either run. The worst register paths run from
+the occupancy event of ``nb_part`` in P4 (``u_tag_pipe/u_part/event_q``) to
+the successor flags of the tracker table (``u_trk/u_table/succ`` and
+``succ_valid``). Along the way they pass the partition-limit choice, the
+victim way, the victim's dirty bit, the dirty-victim test, the WBB record,
+the CAM and the chain update in the table. Port paths have 269.8 ps to
+spare in both runs, from ``l2_slice_snprsp_msg`` through the trackers to
+``slice_l2_snprsp_ready``. The hold figures are before clock-tree
+synthesis. The worst of them at BC are input ports straight to the
+write-data pins of the I/O staging macros, which the layout's hold repair is
+expected to fix. The report also counts 32,591 slew and 15 capacitance
+violations on nets that stay unbuffered until placement.
+
+.. list-table:: Worst register endpoints by unit (slack in ps)
+   :header-rows: 1
+
+   * - Unit
+     - Victim entry read in P4
+     - Victim entry read in P3
+   * - u_trk (tracker table)
+     - 134.6 (200 worst, all from ``u_part/event_q``)
+     - 268.9 (200 worst, all from ``u_part/event_q``)
+   * - u_data_array (bank queue)
+     - over 140.9, not among the 200 worst
+     - over 275.2, not among the 200 worst
+   * - ports
+     - 269.8
+     - 269.8
+
+The report lists the 200 worst endpoints of each clock, so a unit that is
+missing from the list has more slack than the last endpoint listed.
+
+The line tag path
+~~~~~~~~~~~~~~~~~
+
+Every bank request from P4 carries the tag of its line. The tag comes from
+one of three places: the line of the pass, the victim's entry for a dirty
+victim, or the set/way entry for a set/way or scrub read. The bank pushes it
+into its queue in the same cycle. We counted the victim's share by hand from
+the gate delays of the first run. The partition-limit choice is ready about
+470 ps after the clock edge. The victim way and its buffering take about
+150 ps more, the 16-to-1 select of the victim entry about 250 ps, the
+three-way source select, which waits for the dirty-victim test, about
+350 ps, and the bank match and the queue's write select about 300 ps. That
+puts the queue input near 1.5 ns after the edge, against the 2.9 ns left
+after uncertainty and setup, and the report agrees, since no queue flop is
+among the 200 worst endpoints. The set/way entry is selected straight from
+the P4 operation register, so it arrives earlier.
+
+The same 16-to-1 select of the victim entry also sits on the worst path of
+the slice, where it feeds the dirty-victim test and the record of the WBB
+that takes the victim. The lookup in P3 therefore reads two entries out of
+the row, one for the SRRIP victim and one for the partition's own victim,
+and P4 keeps them in its stage register. The limit choice in P4 then picks
+one of two registered entries with a single 2-to-1 select, for the tag, the
+dirty bit, the partition and the class alike. This moved the worst path
+from 134.6 to 268.9 ps of slack, and the two entries add 90 flops to P4. The
+out-of-context run of the tag pipeline below left P3 more than 950 ps to
+spare, and no P3 endpoint is among the 200 worst of the second run. No stage
+was added, so the pipeline still takes one pass per cycle and the unloaded
+hit latency stays at 11 cycles (``top_hit_latency``).
+
+.. list-table:: Cells, flops and macros by unit
+   :header-rows: 1
+
+   * - Unit
+     - Cells, P4 read
+     - Flops
+     - Cells, P3 read
+     - Flops
+     - Macros
+   * - ``u_trk``
+     - 270,522
+     - 24,535
+     - 270,522
+     - 24,535
+     - 0
+   * - ``u_tag_pipe``
+     - 81,954
+     - 8,106
+     - 83,861
+     - 8,196
+     - 72
+   * - ``u_data_array``
+     - 73,466
+     - 11,040
+     - 73,466
+     - 11,040
+     - 64
+   * - ``u_modify``
+     - 45,210
+     - 6,033
+     - 45,210
+     - 6,033
+     - 0
+   * - ``u_mem_port``
+     - 43,162
+     - 7,119
+     - 43,103
+     - 7,119
+     - 0
+   * - ``u_egress``
+     - 41,496
+     - 8,275
+     - 41,496
+     - 8,275
+     - 0
+   * - ``u_line_buf``
+     - 34,224
+     - 2,915
+     - 34,224
+     - 2,915
+     - 16
+   * - ``u_ingress``
+     - 29,601
+     - 6,464
+     - 29,601
+     - 6,464
+     - 0
+   * - ``u_io``
+     - 24,700
+     - 3,604
+     - 24,700
+     - 3,604
+     - 13
+   * - ``u_arb``
+     - 16,201
+     - 40
+     - 16,201
+     - 40
+     - 0
+   * - ``u_learn``
+     - 10,981
+     - 1,484
+     - 10,981
+     - 1,484
+     - 0
+   * - ``u_regs``
+     - 9,903
+     - 1,096
+     - 9,903
+     - 1,096
+     - 0
+   * - ``u_maint``
+     - 4,986
+     - 969
+     - 4,986
+     - 969
+     - 0
+   * - ``u_learn_regs``
+     - 4,603
+     - 711
+     - 4,603
+     - 711
+     - 0
+   * - top and others
+     - 382
+     - 32
+     - 382
+     - 32
+     - 0
 
 The line buffers hold the 16 register-file macros of review row R17. The
-I/O port adds 13 macros to the 152 counted earlier.
+I/O port adds 13 macros to the 152 counted earlier. The data array grew by
+9,440 cells and 1,904 flops with the tag, which every bank keeps in its
+8-entry queue, its read pipeline and the second beat of a scrub.
+
+The runs before the tag, with the same make target, had 682,636 cells,
+80,519 flops and 165 macros with 166.3 ps of setup slack on the same
+tracker-table path, and -22.9 ps of hold at BC. The one before the
+``sf_line_q`` fix failed the same 504 ``sf_line_q`` endpoints as the full
+size (-185,631.6 ps). At 691,391 cells the slice is 17 times the 40,000 cells
+past which the layout plan lets the layout go unit by unit, and far above the
+60,000 to 80,000 cells the plan expected.
 
 RTL changes for synthesis
 -------------------------
