@@ -259,6 +259,12 @@ task automatic part_write(input int p, input logic [15:0] mask, input logic [15:
   part_setting_t old_setting;
   part_setting_t setting;
   old_setting = part_now(p);
+  // The mask and limit are two APB writes, so between them either pair may
+  // be in force. The union of both settings covers that window.
+  setting.cycle = cycle;
+  setting.mask  = old_setting.mask | mask;
+  setting.limit = int'(limit) > old_setting.limit ? int'(limit) : old_setting.limit;
+  part_history[p].push_back(setting);
   set_partition(p, mask, limit);
   setting.cycle = cycle;
   setting.mask  = mask;
