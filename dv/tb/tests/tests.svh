@@ -22,3 +22,4 @@
 `include "tests_policy.svh"
 `include "tests_io.svh"
 `include "tests_maint.svh"
+`include "tests_seeds.svh"
