@@ -232,9 +232,13 @@ module nb_l2_cluster
 
   `undef NB_HOLD_CHECK
 
-  // Outputs of the slice are quiet during reset
+  // Outputs of the slice are quiet during reset, from the second rising edge
+  // after power-on (see nb_reset_port_chk)
+  bit power_on_edge_seen = 1'b0;
+  always @(posedge clk) power_on_edge_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) power_on_edge_seen && !rst_n |->
       !slice_l2_snp_valid && !slice_l2_rsp_valid && !slice_l2_dat_valid &&
       !slice_l2_credit_valid && !slice_l2_verdict_valid && !slice_l2_req_ready)
   else cluster_error("slice output valid or REQ ready high during reset");

@@ -80,8 +80,14 @@ module nb_reset_port_chk #(
     $display("[%0t] nb_reset_port_chk: ERROR: %s", $time, what);
   endfunction
 
+  // The simulator starts every flop at a random value. A reset net that the
+  // slice derives inside and that starts low never falls, so the flops on it
+  // are cleared only at the first rising edge. The checks start after it.
+  bit power_on_edge_seen = 1'b0;
+  always @(posedge clk) power_on_edge_seen <= 1'b1;
+
   logic blocked;
-  assign blocked = in_reset || walking;
+  assign blocked = power_on_edge_seen && (in_reset || walking);
 
   // Transfers into the slice
   req_blocked :
@@ -145,7 +151,8 @@ module nb_reset_port_chk #(
 
   // APB answers from the end of reset, never during it
   apb_blocked :
-  assert property (@(posedge clk) in_reset |-> !(apb_psel && apb_penable && apb_pready))
+  assert property (@(posedge clk) power_on_edge_seen && in_reset |->
+      !(apb_psel && apb_penable && apb_pready))
   else note("APB access completed in reset");
 
   // The walk ends in time

@@ -890,7 +890,8 @@ module tb_top
       reset_high_edges = 0;
       walk_running = 1'b0;
       init_done = 1'b0;
-      check_quiet_in_reset();
+      // Not at the first edge after power-on (see nb_reset_port_chk)
+      if (cycle != 0) check_quiet_in_reset();
     end else if (reset_high_edges < 2) begin
       check_quiet_in_reset();
       reset_high_edges++;
