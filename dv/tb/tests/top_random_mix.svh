@@ -156,6 +156,14 @@ task automatic mix_range(input logic [2:0] op, input nb_addr_t first, input nb_a
   mix_command(op, what);
 endtask
 
+// A shrunk mask or lowered limit must have started a reclaim walk
+task automatic mix_note_reclaim();
+  logic [31:0] status;
+  reg_read(NB_STATUS, status);
+  tb_check(status[STATUS_RECLAIM_BUSY], "a shrunk mask or lowered limit started no reclaim walk");
+  mix_count[MIX_RECLAIM]++;
+endtask
+
 // Partitions 1 to 3 get random masks and limits, and range and set/way
 // commands run over the hot lines, until the cores are done
 task automatic mix_control();
@@ -175,14 +183,15 @@ task automatic mix_control();
       if (random_below(state, 4) == 0) mask = 16'hFFFF;
       part_write(part, mask, 16'(setting.limit));
       mix_count[MIX_MASK_CHANGE]++;
+      if ((setting.mask & ~mask) != 0) mix_note_reclaim();
     end else if (roll < 45) begin
       int limit;
       limit = random_below(state, 3) == 0 ? 16'hFFFF : random_below(state, 20);
       part_write(part, setting.mask, 16'(limit));
       mix_count[MIX_LIMIT_CHANGE]++;
+      if (limit < setting.limit) mix_note_reclaim();
     end else if (roll < 55) begin
       part_wait_reclaim();
-      mix_count[MIX_RECLAIM]++;
     end else if (roll < 85) begin
       int tag;
       nb_addr_t first;
