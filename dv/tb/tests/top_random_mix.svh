@@ -7,7 +7,7 @@
 // and the final flush compares memory.
 
 localparam int MIX_SETS = 2;
-localparam int MIX_TAGS = 16;
+localparam int MIX_TAGS = 24;
 localparam int MIX_FIRST_SET = 56;
 localparam int MIX_REGION = 33;
 localparam int MIX_IO_STREAMS = 4;
@@ -169,12 +169,13 @@ endtask
 task automatic mix_control();
   logic [63:0] state;
   state = random_state(1200);
-  while (!mix_cores_done) begin
+  // Kinds in turn, so that every kind runs however short the traffic is
+  for (int step = 0; !mix_cores_done; step++) begin
     int roll;
     int part;
     part_setting_t setting;
-    wait_cycles(50 + random_below(state, 300));
-    roll = random_below(state, 100);
+    wait_cycles(20 + random_below(state, 80));
+    roll = 10 * (step % 10) + random_below(state, 5);
     part = 1 + random_below(state, 3);
     setting = part_now(part);
     if (roll < 25) begin
@@ -240,7 +241,7 @@ task automatic top_random_mix();
   part_history_reset();
   part_monitor_start(sets);
   for (int core = 0; core < NB_CORES; core++) u_l2.l2_set_partition(core, nb_part_t'(core % 4));
-  l2_set_capacity(6);
+  l2_set_capacity(4);
   l2_set_backpressure(20, 20, 20);
   for (int core = 0; core < NB_CORES; core++) l2_set_snoop_delay(core, 0, 24);
   u_mem.mem_set_read_latency(30, 140);
