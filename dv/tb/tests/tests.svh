@@ -24,3 +24,4 @@
 `include "tests_maint.svh"
 `include "tests_walk.svh"
 `include "tests_cover.svh"
+`include "tests_seeds.svh"
