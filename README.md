@@ -33,6 +33,9 @@ AXI4 slave port, and to software over APB. Everything runs on one clock of
 | doc/interface.rst | ports, messages, flows, ordering, registers: the contract |
 | doc/microarchitecture.rst | units, pipeline, signals between units |
 | doc/protocol_models.rst | the Murphi models and what they decided |
+| doc/verification.rst | the test plan: tests by feature area and the cover points |
+| doc/formal.rst | the SymbiYosys proofs, their harnesses and assumptions |
+| doc/physical.rst | synthesis, constraints, unit layouts and the gate-level checks |
 | doc/design_review.rst | review findings and the tests that cover them |
 | sw/include/nb_llc_regs.h | register offsets and fields for software |
 
@@ -51,9 +54,11 @@ make lint test elab
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage` | every test again on builds with Verilator line, branch and cover-point counters, then per-file line and branch coverage of `rtl/` against the 90% required (`dv/coverage/report.py`), outside CI |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit or top-level test, with the eqy proof of each row in `dv/mutants/proofs.tsv`; in CI after `make elab` |
+| `make mutants` | the 36 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit or top-level test, with the eqy proof of each row in `dv/mutants/proofs.tsv`; in CI after `make elab` |
 | `make formal` | the SymbiYosys proofs of doc/formal.rst, one solver at a time; CI runs it with `FORMAL_KNOWN=skip`, which leaves out and prints the proofs listed in `formal/known_issues.txt`; `make formal-faults` runs each proof against its planted fault, outside CI |
 | `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
+| `make pnr` | OpenROAD flow layout of the units listed in `syn/units.txt`, one at a time from the same config and SDC, with one release line per unit; the 256 KiB slice as a whole is not laid out |
+| `make gate` | the routed `nb_learn_regs` netlist beside its RTL in Icarus, from X through reset and 2,000 random cycles, after `make pnr` |
 
 CI (`.ci/run`) runs `make lint test elab`, then `make mutants` and
 `make formal FORMAL_KNOWN=skip`, and prints the time of each step. In
@@ -108,7 +113,9 @@ walks after a mask or limit is narrowed, range clean and clean-invalidate
 under traffic, during which dirty write-backs, atomic results and I/O writes
 go to memory, the damaged-mark
 clear, the patrol scrubber, and the maintenance, partition and scrubber
-registers.
+registers. A flush or reclaim walk that meets a busy way puts it in an
+eight-entry queue and comes back to it after its sweep, or earlier when the
+queue could fill, so a busy way no longer makes the whole walk repeat.
 
 Atomics and the AXI4 I/O slave are built on one shared flow: the first pass
 invalidates every L2 holder and gathers the old line into the MSHR buffer, a
@@ -128,8 +135,9 @@ poisoned copy must be dropped by the flush, leaving memory with the good
 data. A dirty way lost to a tag double-bit error leaves memory with the
 older value.
 
-`make synth` has finished at both sizes (see the measured results), and no
-layout has been made.
+`make synth` has finished at both sizes (see the measured results). `make
+pnr` lays out units, because the slice is far past the size that routes
+here, and two of its six units have been laid out so far.
 
 ### Measured results
 
@@ -145,20 +153,29 @@ layout has been made.
 | Mutants | 30 rows, each killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,569 s | `make mutants` (in `.ci/run`) |
 | Setup at WC before placement, full size, RTL before the `sf_line_q` fix | no negative slack | -185,859.0 ps on the 504 `sf_line_q` endpoints of the maintenance engine (reset reached their data pins), +166.5 ps on every other path, ports +230.3 ps | `make synth` |
 | Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
-| Setup at WC before placement, 256 KiB slice with the `sf_line_q` fix | no negative slack | +166.3 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps | `make -C syn synth SYNTH_SETS=256` |
-| Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 682,636 cells (trackers 270,522, tag pipeline 83,781, data array 64,026), 80,519 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
-| RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5%; cover points none declared | `make coverage` |
+| Setup at WC before placement, 256 KiB slice, with the line tag of bank requests and the partition victim read in P3 | no negative slack | +268.9 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps; hold before CTS +0.6 ps at WC, -14.9 ps at BC | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 693,239 cells (trackers 270,522), 82,513 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
+| Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_maint: 6,705 nets routed, 0 DRC, setup +831.1 ps, hold +8.9 ps (WC) and +1.6 ps (BC). nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. The other four units of `syn/units.txt` have no result | `make pnr` |
+| Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
+| Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
+| Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
+| RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5% | `make coverage` |
+| Cover points of the test plan (doc/verification.rst) | every point hit | 125 of 135 | `make coverage` |
 | SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 19 s); line rule bounded, 18 steps (219 s); completion bound undecided, skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 238 s) |
 | Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
 
-All simulation figures are at `LLC_SETS=256` in Verilator. The unit
-synthesis figures are at full size with the file lists given in
+All simulation figures are at `LLC_SETS=256` in Verilator. The
+out-of-context unit figures are at full size with the file lists given in
 doc/physical.rst. Both slice sizes were synthesized with the hierarchical
 setting in `syn/config.mk`. The full-size run used the RTL before the
-`sf_line_q` fix and the 256 KiB run the RTL after it, and neither has the line
-tag that bank requests now carry to the data bank. `make pnr` was not run.
+`sf_line_q` fix. The 256 KiB run used the RTL with the line tag and the
+partition victim read in P3, but before the walk queue, the retirement change
+of the trackers and the port delay model of the current SDC. The nb_maint
+layout predates the walk queue as well. The coverage figures come from a run on the
+RTL before the walk queue and the retirement change, without the walk tests
+and the mixed random test.
 
 The mutant table `dv/mutants/table.tsv` holds 30 deliberate one-line faults,
 drawn with shuf by `dv/mutants/draw.py`, half of them in control lines. M01 to
@@ -213,14 +230,19 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 |---|---|
 | top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush` in `top_tests.txt`), because it checks every snoop against its one-request model, which has no flush |
-| Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated since, so the full size with the fix is inferred from the 256 KiB run, where no path fails. Neither run includes the line tag now carried with every bank request, a 16-to-1 way select and a three-way source select ahead of the bank queue, so that path is not timed. Hold before clock-tree synthesis is -22.9 ps at BC, and nets are unbuffered until placement (32,591 slew violations in the report) |
-| Cells at 256 KiB | the 256-set slice has 682,636 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them. No reduction has been made |
-| Layout | `make pnr` has not been run. The slice is past 40,000 cells, so layout may go unit by unit, but no unit layout was run with the current RTL and constraints |
+| Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated. The 256 KiB run (`make -C syn synth SYNTH_SETS=256`) predates three later changes that were not synthesized: the walk queue (a compare of eight deferred slots in the P4 occupancy count of `nb_part`, fed by the decision of `nb_decide`), the retirement change of the trackers (the P1 squash now gates the retirement candidates) and the port delay model of the current SDC. Hold before clock-tree synthesis is -14.9 ps at BC, and nets are unbuffered until placement |
+| Cells at 256 KiB | the 256-set slice has 693,239 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them: the tracker table (141,528 cells, 22,240 flops, about 10,240 of them the atomic operands of all 80 records) and the 80-to-1 record select of the tracker glue (75,134 cells) are the largest parts. The egress hit FIFOs (four of 7,375 cells) and the atomic old-value store (16,833 cells) are held in flops. No reduction has been made |
+| Layout | the slice as a whole is not laid out. `make pnr` lays out the six units of `syn/units.txt`, of which nb_maint (on its RTL before the walk queue) and nb_learn_regs pass every criterion. nb_regs was still routing when these figures were recorded, and nb_learn, nb_issue_arb and nb_ingress have not run. The units above 40,000 cells have no layout. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
 | Mutants | no row was drawn from the learning, partition, register or atomics files. `make mutants` takes about 26 minutes in CI, most of it in the six tb_top builds of the top-level rows |
 | Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product and run in every top-level test. CI runs `make formal FORMAL_KNOWN=skip`, so the undecided proof is skipped there and printed as skipped |
 | Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (27 minutes on the loaded machine). Its line and branch figures are Verilator's. No cover point is declared by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
 | CI time | the whole `.ci/run` took 39 min 39 s on a clean clone (lint, test and elab 572 s, mutants 1,569 s, formal 238 s), above the half hour the requirements aim at once the mutant, formal and coverage steps join. Coverage is left out of CI for that reason and takes about 27 minutes on its own |
-| Learning halving in random tests | the random tests never reach a core's 128th sample eviction at the 256-set size; only the policy tests and the unit testbenches exercise halving |
-| Reclaim and flush walks | a way found busy makes a walk repeat rather than revisit that way, so a walk under heavy traffic can repeat several times; an idle full-size flush takes about 150,000 cycles |
+| Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does (sixteen cores halve), but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks the event classification only against counts at the ports |
+| Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred. top_walk_scrub_revisit fails with "window not reached": no scrub pass meets a busy way, so the scrubber's revisit is not exercised by any test |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
 | Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
+| Mixed random test | top_random_mix (cores, I/O writes with and without stash, partition changes, range and set/way commands on one hot line set) fails on seed 6: an atomic ADD returned an old value whose byte 3 differs from the scoreboard's while strobed I/O writes to the line were in flight. Whether the scoreboard or the slice is wrong has not been decided, so this may be a data fault of the slice. On seed 1 every data check passes but the test fails its own count. It runs in `make test` on seed 6 as a known failure |
+| Seeds | the random tests run in CI on their listed seeds only. Outside CI, top_random_16core, top_random_hot and top_reset_under_traffic passed on seeds 2 to 15, top_amo_random, top_io_random and top_policy_hits on 2 to 14, the flush and partition-change tests on 2 to 5 and the directed race tests on 2 to 10, on a build before the walk queue and the retirement change |
+| Power-on reset checks | the testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
+| Untested behaviour | no test injects an AXI write error or an upstream protocol error, and no test runs a set/way clean (only set/way clean-and-invalidate), so their cover points are unmet |
+| Gate level | `make gate` checks one routed unit. `make gate-slice`, the X check of the synthesized 256 KiB slice in Icarus, ran out of memory while compiling, and no top-level test has run on a synthesized netlist |
