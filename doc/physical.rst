@@ -708,8 +708,18 @@ check of ``rst_n``.
      - 5,567
      - 718.6
      - 22 min
+   * - nb_regs
+     - 12,858 of 12,858
+     - 0
+     - 186.6 / 0.0
+     - 693.4 / 0.0
+     - 30.1
+     - 11.6
+     - 11,951
+     - 1,381.7
+     - 33 min
 
-Both units meet every criterion. The ``nb_maint`` layout was made from its
+All three units meet every criterion. The ``nb_maint`` layout was made from its
 RTL before the walks gained their queue of busy ways, so the current
 ``nb_maint`` (with the queue) has not been laid out. The clock tree of ``nb_maint`` has an
 insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
@@ -720,12 +730,11 @@ flops. The cell counts include the buffers, hold cells and clock tree of the
 layout, so they are above the counts of the same runs after synthesis (4,900
 and 4,795).
 
-The next unit, ``nb_regs`` (9,789 cells after synthesis), was still in
-detailed routing when these results were recorded, with 3,231 violations
-after the first router pass. After global routing the flow's own metrics
-(``5_1_grt.json``) gave a setup slack of 164.0 ps and a hold slack of
-13.9 ps, with no negative TNS. ``nb_learn``, ``nb_issue_arb`` and
-``nb_ingress`` were not reached.
+The worst setup path of ``nb_regs`` is a port path from ``apb_slice_paddr``
+to ``slice_apb_prdata``, the read mux of the register file, at 186.6 ps
+(the flow's metrics after global routing gave 164.0 ps). Its first detailed
+routing pass left 3,231 violations, which later passes cleared.
+``nb_learn``, ``nb_issue_arb`` and ``nb_ingress`` have no result yet.
 
 Our first layout of ``nb_maint`` used the older port model, a virtual clock
 with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
