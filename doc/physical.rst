@@ -731,8 +731,9 @@ layout, so they are above the counts of the same runs after synthesis (4,900
 and 4,795).
 
 The worst setup path of ``nb_regs`` is a port path from ``apb_slice_paddr``
-to ``slice_apb_prdata``, the read mux of the register file, at 186.6 ps
-(the flow's metrics after global routing gave 164.0 ps). Its first detailed
+to ``reg_maint_reclaim_valid``, the reclaim start of a partition write, at
+186.6 ps (the flow's metrics after global routing gave 164.0 ps), and the
+read mux to ``slice_apb_prdata`` follows at 287 ps. Its first detailed
 routing pass left 3,231 violations, which later passes cleared.
 ``nb_learn``, ``nb_issue_arb`` and ``nb_ingress`` have no result yet.
 
