@@ -366,6 +366,21 @@ module nb_coh_scoreboard
       set_golden(a.line, apply_atomic(a, golden[a.line].data), golden[a.line].poison);
       return;
     end
+    // Ordered after an I/O write of the line whose B has not come yet. The old
+    // value then shows that write, and every earlier pending one, as done.
+    if (io_writes.exists(a.line)) begin
+      line_data_t after = golden[a.line].data;
+      int         last = -1;
+      foreach (io_writes[a.line][i]) begin
+        after = merge(after, io_writes[a.line][i]);
+        if (last < 0 && old == atomic_word(a, after)) last = i;
+      end
+      if (last >= 0) begin
+        apply_io(a.line, last);
+        set_golden(a.line, apply_atomic(a, golden[a.line].data), golden[a.line].poison);
+        return;
+      end
+    end
     // Ordered before a later write that another core has made since. That is
     // only possible when the atomic left the value as it was.
     foreach (a.seen[i]) begin
