@@ -241,7 +241,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred. top_walk_scrub_revisit fails with "window not reached": no scrub pass meets a busy way, so the scrubber's revisit is not exercised by any test |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
 | Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
-| Mixed random test | top_random_mix (cores, I/O writes with and without stash, partition changes, range and set/way commands on one hot line set) fails on seed 6: an atomic ADD returned an old value whose byte 3 differs from the scoreboard's while strobed I/O writes to the line were in flight. Whether the scoreboard or the slice is wrong has not been decided, so this may be a data fault of the slice. On seed 1 every data check passes but the test fails its own count. It runs in `make test` on seed 6 as a known failure |
+| Mixed random test | top_random_mix (cores, I/O writes with and without stash, partition changes, range and set/way commands on one hot line set) fails its own count on seeds 1 and 6, because the range and set/way commands come last in each round of register actions and the cores finish first, so the end-of-test flush comparison does not run. Both seeds pass every data check on the way. An earlier data mismatch on seed 6 (an atomic's old value) was a scoreboard fault: the atomic check did not allow for I/O writes of the line still waiting for their B, and the slice's value follows the specification. The test runs in `make test` on seed 6 as a known failure |
 | Seeds | the random tests run in CI on their listed seeds only. Outside CI, top_random_16core, top_random_hot and top_reset_under_traffic passed on seeds 2 to 15, top_amo_random, top_io_random and top_policy_hits on 2 to 14, the flush and partition-change tests on 2 to 5 and the directed race tests on 2 to 10, on a build before the walk queue and the retirement change |
 | Power-on reset checks | the testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
 | Untested behaviour | no test injects an AXI write error or an upstream protocol error, and no test runs a set/way clean (only set/way clean-and-invalidate), so their cover points are unmet |
