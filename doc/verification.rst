@@ -146,6 +146,11 @@ Coherence flows
    * - ``top_r7_final_flush``
      - The final flush with lines in M in the L2s, dirty in the LLC and in
        memory alone, and full SF sets
+   * - ``top_random_mix`` (seed 6)
+     - Sixteen cores, I/O writes with and without stash, partition changes,
+       range and set/way commands, all on one hot set of lines at once. It
+       counts fourteen kinds of event and fails when one never happens, which
+       it does today (no range clean runs), so it is a known failure
 
 Hazards and forwarding
 ----------------------
@@ -352,6 +357,15 @@ Maintenance, flush and registers
    * - ``top_registers``
      - Reset values, writable fields, strobes, read-only registers and
        PSLVERR on unmapped addresses
+   * - ``top_walk_revisit``
+     - A flush and a reclaim walk under traffic that keeps ways busy. It
+       counts the deferred ways and their revisits and checks memory after
+       the flush and residency and occupancy after the reclaim
+   * - ``top_walk_idle_flush``
+     - The cycles of an idle full flush, with and without dirty lines
+   * - ``top_walk_scrub_revisit``
+     - A patrol pass that meets a busy way comes back to it. No scrub pass
+       meets a busy way today, so it is a known failure
 
 Every test also ends with a full flush (see `Testbench`_).
 
