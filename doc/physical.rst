@@ -718,8 +718,18 @@ check of ``rst_n``.
      - 11,951
      - 1,381.7
      - 33 min
+   * - nb_learn
+     - 11,956 of 11,956
+     - 0
+     - 491.6 / 0.0
+     - 805.8 / 0.0
+     - 5.7
+     - 1.6
+     - 12,012
+     - 1,490.8
+     - 33 min
 
-All three units meet every criterion. The ``nb_maint`` layout was made from its
+All four units meet every criterion. The ``nb_maint`` layout was made from its
 RTL before the walks gained their queue of busy ways, so the current
 ``nb_maint`` (with the queue) has not been laid out. The clock tree of ``nb_maint`` has an
 insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
@@ -735,7 +745,10 @@ to ``reg_maint_reclaim_valid``, the reclaim start of a partition write, at
 186.6 ps (the flow's metrics after global routing gave 164.0 ps), and the
 read mux to ``slice_apb_prdata`` follows at 287 ps. Its first detailed
 routing pass left 3,231 violations, which later passes cleared.
-``nb_learn``, ``nb_issue_arb`` and ``nb_ingress`` have no result yet.
+The worst setup path of ``nb_learn`` is a port path from ``reg_lrn_core`` to
+the counter read-out ``lrn_reg_learn_l``. The layout of ``nb_issue_arb`` was
+stopped soon after it started, and ``nb_ingress`` was not reached, so neither
+has a result.
 
 Our first layout of ``nb_maint`` used the older port model, a virtual clock
 with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,

@@ -137,7 +137,7 @@ older value.
 
 `make synth` has finished at both sizes (see the measured results). `make
 pnr` lays out units, because the slice is far past the size that routes
-here, and three of its six units have been laid out so far.
+here, and four of its six units have been laid out so far.
 
 ### Measured results
 
@@ -155,7 +155,7 @@ here, and three of its six units have been laid out so far.
 | Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
 | Setup at WC before placement, 256 KiB slice, with the line tag of bank requests and the partition victim read in P3 | no negative slack | +268.9 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps; hold before CTS +0.6 ps at WC, -14.9 ps at BC | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 693,239 cells (trackers 270,522), 82,513 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_maint: 6,705 nets routed, 0 DRC, setup +831.1 ps, hold +8.9 ps (WC) and +1.6 ps (BC). nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. nb_regs: 12,858 nets routed, 0 DRC, setup +186.6 ps, hold +30.1 ps and +11.6 ps. The other three units of `syn/units.txt` have no result | `make pnr` |
+| Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_maint: 6,705 nets routed, 0 DRC, setup +831.1 ps, hold +8.9 ps (WC) and +1.6 ps (BC). nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. nb_regs: 12,858 nets routed, 0 DRC, setup +186.6 ps, hold +30.1 ps and +11.6 ps. nb_learn: 11,956 nets routed, 0 DRC, setup +491.6 ps, hold +5.7 ps and +1.6 ps. nb_issue_arb and nb_ingress have no result | `make pnr` |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
@@ -232,7 +232,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush` in `top_tests.txt`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated. The 256 KiB run (`make -C syn synth SYNTH_SETS=256`) predates three later changes that were not synthesized: the walk queue (a compare of eight deferred slots in the P4 occupancy count of `nb_part`, fed by the decision of `nb_decide`), the retirement change of the trackers (the P1 squash now gates the retirement candidates) and the port delay model of the current SDC. Hold before clock-tree synthesis is -14.9 ps at BC, and nets are unbuffered until placement |
 | Cells at 256 KiB | the 256-set slice has 693,239 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them: the tracker table (141,528 cells, 22,240 flops, about 10,240 of them the atomic operands of all 80 records) and the 80-to-1 record select of the tracker glue (75,134 cells) are the largest parts. The egress hit FIFOs (four of 7,375 cells) and the atomic old-value store (16,833 cells) are held in flops. No reduction has been made |
-| Layout | the slice as a whole is not laid out. `make pnr` lays out the six units of `syn/units.txt`, of which nb_maint (on its RTL before the walk queue), nb_learn_regs and nb_regs pass every criterion. nb_learn, nb_issue_arb and nb_ingress have no result yet. The units above 40,000 cells have no layout. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
+| Layout | the slice as a whole is not laid out. `make pnr` lays out the six units of `syn/units.txt`, of which nb_maint (on its RTL before the walk queue), nb_learn_regs, nb_regs and nb_learn pass every criterion. The nb_issue_arb layout was stopped soon after it started and nb_ingress was not reached. Out of context, nb_issue_arb has port-to-port paths that fail the 900 ps port budgets (see the measured results), so its layout is expected to miss setup on them. The units above 40,000 cells have no layout. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
 | Mutants | no row was drawn from the learning, partition, register or atomics files. `make mutants` takes about 26 minutes in CI, most of it in the six tb_top builds of the top-level rows |
 | Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product and run in every top-level test. CI runs `make formal FORMAL_KNOWN=skip`, so the undecided proof is skipped there and printed as skipped |
 | Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (27 minutes on the loaded machine). Its line and branch figures are Verilator's. No cover point is declared by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
