@@ -1029,8 +1029,10 @@ module nb_trk_formal
   end
 
   // Retirement hold, at most one cycle per other tracker
-  always_comb begin
-    for (int t = 0; t < NT; t++) assert (retire_hold_q[t] < NT);
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NT; t++) assert (retire_hold_q[t] < NT);
+    end
   end
 `endif
 
