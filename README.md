@@ -149,8 +149,8 @@ here, and four of its six units have been laid out so far.
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
-| `make lint test elab` on a clean clone, eight cores, empty HOME | ten minutes | 572 s (lint 11 s, test 542 s with 81 passed and the 2 known failures, elab 19 s) | `.ci/run` |
-| Mutants | 30 rows, each killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,569 s | `make mutants` (in `.ci/run`) |
+| `make lint test elab` on a clean clone, eight cores, empty HOME | ten minutes | 688 s (lint 14 s, test 654 s with 85 passed and the 4 known failures, elab 20 s) | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), none open, 1,026 s | `make mutants` (in `.ci/run`) |
 | Setup at WC before placement, full size, RTL before the `sf_line_q` fix | no negative slack | -185,859.0 ps on the 504 `sf_line_q` endpoints of the maintenance engine (reset reached their data pins), +166.5 ps on every other path, ports +230.3 ps | `make synth` |
 | Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
 | Setup at WC before placement, 256 KiB slice, with the line tag of bank requests and the partition victim read in P3 | no negative slack | +268.9 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps; hold before CTS +0.6 ps at WC, -14.9 ps at BC | `make -C syn synth SYNTH_SETS=256` |
@@ -161,7 +161,7 @@ here, and four of its six units have been laid out so far.
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
 | RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5% | `make coverage` |
 | Cover points of the test plan (doc/verification.rst) | every point hit | 125 of 135 | `make coverage` |
-| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 19 s); line rule bounded, 18 steps (219 s); completion bound undecided, skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 238 s) |
+| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 15 s); line rule and the retirement-hold limit bounded, 18 steps (131 s); completion bound proved as stage bounds (abc pdr, 8 s) and step rules (k-induction, 3 s), summed by hand; its whole-lifetime form undecided and skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 157 s) |
 | Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
@@ -177,18 +177,24 @@ layout predates the walk queue as well. The coverage figures come from a run on 
 RTL before the walk queue and the retirement change, without the walk tests
 and the mixed random test.
 
-The mutant table `dv/mutants/table.tsv` holds 30 deliberate one-line faults,
+The mutant table `dv/mutants/table.tsv` holds 36 deliberate one-line faults,
 drawn with shuf by `dv/mutants/draw.py`, half of them in control lines. M01 to
 M20 come from the data array, RAM wrappers, ECC, line buffer, memory port and
-egress, and M21 to M30 from the trackers, tag pipeline, maintenance, ingress
-and I/O port. Each row names its test, a unit testbench where the unit has
-one and otherwise one top-level test with its seed. `make mutants` runs every
-row on a copy of the tree, each top-level row on its own tb_top build, and
-fails unless each one is killed, proved equivalent by eqy, waived, or listed
-in `dv/mutants/open.tsv` as a survivor that still owes a test. CI runs it.
-The outcomes below are those of one `make mutants` run in `.ci/run` on a clean
-clone (30 rows: 27 killed, 1 equivalent, 2 waived, 1,569 s), and the result
-column of the table was written from it with `run.py --record-from`.
+egress, M21 to M30 from the trackers, tag pipeline, maintenance, ingress and
+I/O port, and M31 to M36 (a later draw, one row per file) from the atomic
+modify step and ALU, the partitions, the register file and the learning
+units. Each row names its test, a unit testbench where the unit has one and
+otherwise one top-level test with its seed. `make mutants` runs every row on
+a copy of the tree and fails unless each one is killed, proved equivalent by
+eqy, waived, or listed in `dv/mutants/open.tsv` as a survivor that still owes
+a test (none is listed today). The top-level rows start from the tb_top build
+of `make test` when it was made from the same sources and flags, and recompile
+only the C++ files their fault changes. A build killed by a signal is started
+again, and a build error or time-out is never a kill. The outcomes below are
+those of `make mutants` in `.ci/run` on a clean clone (36 rows: 33 killed, 1
+equivalent, 2 waived, 1,026 s). The result column of the table was written
+with `run.py --record-from` from an earlier run on a loaded machine, which gave
+the same outcome for every row.
 
 | Rows | Test | Outcome |
 |---|---|---|
@@ -206,6 +212,12 @@ column of the table was written from it with `run.py --record-from`.
 | M10, M15 | tb_mem_port | survived, waived |
 | M19 | eqy | proved equivalent (13 s) |
 | M30 | top_io_cap | killed (the I/O slot checker) |
+| M31 | top_amo_ops | killed (the line buffer checker) |
+| M32 | tb_part | killed |
+| M33 | top_amo_ops | killed (the atomic ALU latency assertion) |
+| M34 | top_registers | killed |
+| M35 | tb_learn | killed |
+| M36 | tb_learn_regs | killed |
 
 M10 and M15 are waived in `dv/mutants/waivers.tsv` because no legal stimulus
 can tell them from the design. M19 turns `>` into `>=` in the write cap clamp
@@ -219,7 +231,11 @@ for a flush pass) survived top_maint_smoke, whose flushes meet no dirty LLC
 line, and names top_flush_smoke. M30 (one I/O slot above `IO_CAP`) survived
 top_io_random, which never lowers the cap, and names top_io_cap, a new test
 that runs four I/O streams at a cap of two and counts the cycles at and above
-the cap.
+the cap. M21's statement moved when the walks gained their queue, and the
+nearest identical line had become the set/way pass, so its line number was
+moved to the flush pass again. M33 (the first valid of the atomic ALU reset to
+one) survived until the modify checker gained an assertion that every ALU
+result follows its beat by three cycles.
 
 ### Known issues
 
@@ -233,10 +249,10 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated. The 256 KiB run (`make -C syn synth SYNTH_SETS=256`) predates three later changes that were not synthesized: the walk queue (a compare of eight deferred slots in the P4 occupancy count of `nb_part`, fed by the decision of `nb_decide`), the retirement change of the trackers (the P1 squash now gates the retirement candidates) and the port delay model of the current SDC. Hold before clock-tree synthesis is -14.9 ps at BC, and nets are unbuffered until placement |
 | Cells at 256 KiB | the 256-set slice has 693,239 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them: the tracker table (141,528 cells, 22,240 flops, about 10,240 of them the atomic operands of all 80 records) and the 80-to-1 record select of the tracker glue (75,134 cells) are the largest parts. The egress hit FIFOs (four of 7,375 cells) and the atomic old-value store (16,833 cells) are held in flops. No reduction has been made |
 | Layout | the slice as a whole is not laid out. `make pnr` lays out the six units of `syn/units.txt`, of which nb_maint (on its RTL before the walk queue), nb_learn_regs, nb_regs and nb_learn pass every criterion. The nb_issue_arb layout was stopped soon after it started and nb_ingress was not reached. Out of context, nb_issue_arb has port-to-port paths that fail the 900 ps port budgets (see the measured results), so its layout is expected to miss setup on them. The units above 40,000 cells have no layout. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
-| Mutants | no row was drawn from the learning, partition, register or atomics files. `make mutants` takes about 26 minutes in CI, most of it in the six tb_top builds of the top-level rows |
-| Formal | the SF holder rule is proved by k-induction. The line rule is checked only to 18 steps from reset, because `abc pdr` did not close it in 30 minutes. The completion bound (128 cycles for a tracker at the head of its chain, under the fair environment of doc/formal.rst, retries left out) is not decided and is listed in `formal/known_issues.txt`. The three simulation assertions are bound into the product and run in every top-level test. CI runs `make formal FORMAL_KNOWN=skip`, so the undecided proof is skipped there and printed as skipped |
-| Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (27 minutes on the loaded machine). Its line and branch figures are Verilator's. No cover point is declared by the checkers in `rtl/chk/` or by the testbench, so the cover-point figure reads 0 of 0 and is UNMET |
-| CI time | the whole `.ci/run` took 39 min 39 s on a clean clone (lint, test and elab 572 s, mutants 1,569 s, formal 238 s), above the half hour the requirements aim at once the mutant, formal and coverage steps join. Coverage is left out of CI for that reason and takes about 27 minutes on its own |
+| Mutants | a fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. The runner retries a build killed by the kernel, but a C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed |
+| Formal | the SF holder rule is proved by k-induction. The line rule, and the limit of three held cycles on a retiring tracker, are checked only to 18 steps from reset, because `abc pdr` did not close the line rule in 30 minutes and k-induction fails on unreachable start states without chain invariants that are not written. The completion bound is proved in parts (the stage bounds by `abc pdr`, the step rules by k-induction), and their sum to `LIFE_MAX` = 160 cycles is argued by hand in doc/formal.rst, not checked by a tool. The whole-lifetime form is undecided, listed in `formal/known_issues.txt` and skipped in CI by `FORMAL_KNOWN=skip`. The snoop bound assumes plans with at most two target cores. A bounded run of the harness found that squashed lookups could hold a retiring tracker without limit, and the tracker file now lets it retire beside a squashed lookup |
+| Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (about 30 minutes). Its line and branch figures are Verilator's. 10 of the 135 cover points of doc/verification.rst were never hit: an AXI write error (two points), an upstream protocol error, a set/way clean, an UpgradeGrant on a dirty LLC copy, a threshold shift above eight, a reset with memory and I/O busy, and backpressure held on ACK, on B and on the I/O AR channel. The reset points were sampled before their form that ignores the power-on reset, which has not been measured |
+| CI time | the whole `.ci/run` took 31 min 11 s on a clean clone with an empty HOME (lint 14 s, test 654 s, elab 20 s, mutants 1,026 s, formal 157 s), above the half hour the requirements aim at once the mutant, formal and coverage steps join. Coverage is left out of CI for that reason and takes about 30 minutes on its own |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does (sixteen cores halve), but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks the event classification only against counts at the ports |
 | Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred. top_walk_scrub_revisit fails with "window not reached": no scrub pass meets a busy way, so the scrubber's revisit is not exercised by any test |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
