@@ -267,6 +267,11 @@ The tag and SF RAMs are single-port. The row address of the P0 operation
 reaches the RAM in P0 and the row comes out in P1, while P5 drives its write
 in its own cycle. The pipe therefore flags each bank that P5 writes in the
 current cycle (``pipe_arb_port_busy``) and the arbiter issues nothing to it.
+The arbiter reads a registered copy of these flags that it keeps itself. P5
+writes a bank exactly when a pass to that bank proceeded in P1 four cycles
+before, so the arbiter shifts the P1 outcome through four flops per bank of
+its own, and its checker asserts that the copy equals ``pipe_arb_port_busy``
+in every cycle.
 A P1 operation whose LLC or SF set matches any operation in P2 to P5 is
 squashed.
 

@@ -7,8 +7,9 @@
 // ready only when its bank's tag port is free in the next cycle and the
 // credits it may need are held (two bank-queue slots for every pass, one
 // egress line for a read), so a busy bank never blocks the others. Every
-// input is a flop of its source unit, which keeps P0 to a pick and a mux; the
-// row address leaves this cycle for the RAM.
+// input is a flop of its source unit, and the bank ports are tracked here
+// from the P1 outcome, which keeps P0 to a pick and a mux; the row address
+// leaves this cycle for the RAM.
 
 module nb_issue_arb
   import nb_pkg::*;
@@ -112,8 +113,40 @@ module nb_issue_arb
   logic            bank_open   [NB_BANKS];
   logic            egr_open    [NB_BANKS];
 
+  // Tag port writes of P2 to P5
+  // P5 writes a bank's rows exactly when a pass to that bank proceeded in P1
+  // four cycles before, so we follow the P1 outcome through our own copy of
+  // P2 to P4 and hold a registered busy flag per bank. The pipe's own flag
+  // (pipe_arb_port_busy) is decoded from its P5 flops and would otherwise
+  // start every readiness path of this cycle. The checker compares the two.
+  logic [NB_BANKS-1:0] write_p2_q;
+  logic [NB_BANKS-1:0] write_p3_q;
+  logic [NB_BANKS-1:0] write_p4_q;
+  logic [NB_BANKS-1:0] port_busy_q;
+  logic [NB_BANKS-1:0] p1_write;
+
+  for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_p1_write
+    assign p1_write[bank] = pipe_all_p1_valid &&
+                            (pipe_all_p1_result.outcome == NB_P1_PROCEED) &&
+                            (nb_bank_of(pipe_all_p1_result.op.line) == nb_bank_t'(bank));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_p2_q  <= '0;
+      write_p3_q  <= '0;
+      write_p4_q  <= '0;
+      port_busy_q <= '0;
+    end else begin
+      write_p2_q  <= p1_write;
+      write_p3_q  <= write_p2_q;
+      write_p4_q  <= write_p3_q;
+      port_busy_q <= write_p4_q;
+    end
+  end
+
   for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_bank_open
-    assign bank_open[bank] = !pipe_arb_port_busy[bank] &&
+    assign bank_open[bank] = !port_busy_q[bank] &&
                              (bq_credit_q[bank] >= BqW'(SlotsPerPass));
     assign egr_open[bank]  = (egr_credit_q[bank] != '0);
   end
@@ -122,52 +155,122 @@ module nb_issue_arb
   // Tracker candidates
   // ---------------------------------------------------------------------------
 
+  // The pick is a one-hot grant, and the granted pass is an AND-OR over it,
+  // which is shallower than an index and an 80-to-1 mux
+  localparam int unsigned PassW = $bits(nb_trk_pass_t);
+
+  function automatic logic [NB_TRACKERS-1:0] lowest_tracker(logic [NB_TRACKERS-1:0] bits);
+    logic [NB_TRACKERS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < NB_TRACKERS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [NB_TRK_W-1:0][NB_TRACKERS-1:0] tracker_index_masks();
+    logic [NB_TRK_W-1:0][NB_TRACKERS-1:0] masks;
+    for (int b = 0; b < NB_TRK_W; b++) begin
+      for (int trk = 0; trk < NB_TRACKERS; trk++) masks[b][trk] = ((trk >> b) & 1) == 1;
+    end
+    return masks;
+  endfunction
+
+  localparam logic [NB_TRK_W-1:0][NB_TRACKERS-1:0] TrackerIndexMasks = tracker_index_masks();
+
   logic [NB_TRACKERS-1:0] trk_ready;
   logic [NB_TRACKERS-1:0] trk_masked;
-  logic [NB_TRACKERS-1:0] trk_after_ptr;
+  logic [NB_TRACKERS-1:0] trk_grant;
+  logic [NB_TRACKERS-1:0] trk_spare_need;
+  logic [NB_TRACKERS-1:0] pass_column[PassW];
   nb_trk_t                trk_ptr_q;
   nb_trk_t                trk_pick;
+  nb_trk_pass_t           trk_pass;
+  logic                   trk_spare;
   logic                   trk_any;
 
   for (genvar trk = 0; trk < NB_TRACKERS; trk++) begin : g_trk_ready
     nb_bank_t bank;
     assign bank = nb_bank_of(trk_arb_pass[trk].line);
+    assign trk_spare_need[trk] = op_needs_spare(trk_arb_pass[trk].op);
     assign trk_ready[trk] = trk_arb_pass_req[trk] && bank_open[bank] &&
                             (!op_is_read(trk_arb_pass[trk].op) || egr_open[bank]) &&
-                            (!op_needs_spare(trk_arb_pass[trk].op) || trk_arb_spare_avail);
+                            (!trk_spare_need[trk] || trk_arb_spare_avail);
   end
 
-  assign trk_after_ptr = {NB_TRACKERS{1'b1}} << (NB_TRK_W + 1)'(trk_ptr_q + 1'b1);
-  assign trk_masked    = trk_ready & trk_after_ptr;
+  assign trk_masked = trk_ready & ({NB_TRACKERS{1'b1}} << (NB_TRK_W + 1)'(trk_ptr_q + 1'b1));
   assign trk_any    = |trk_ready;
+  assign trk_grant  = (|trk_masked) ? lowest_tracker(trk_masked) : lowest_tracker(trk_ready);
 
   always_comb begin
-    trk_pick = '0;
-    if (|trk_masked) begin
-      for (int trk = NB_TRACKERS - 1; trk >= 0; trk--) begin
-        if (trk_masked[trk]) trk_pick = nb_trk_t'(trk);
-      end
-    end else begin
-      for (int trk = NB_TRACKERS - 1; trk >= 0; trk--) begin
-        if (trk_ready[trk]) trk_pick = nb_trk_t'(trk);
-      end
+    for (int trk = 0; trk < NB_TRACKERS; trk++) begin
+      for (int b = 0; b < PassW; b++) pass_column[b][trk] = trk_arb_pass[trk][b];
     end
   end
+
+  for (genvar b = 0; b < PassW; b++) begin : g_trk_pass
+    assign trk_pass[b] = |(trk_grant & pass_column[b]);
+  end
+
+  for (genvar b = 0; b < NB_TRK_W; b++) begin : g_trk_pick
+    assign trk_pick[b] = |(trk_grant & TrackerIndexMasks[b]);
+  end
+
+  assign trk_spare = |(trk_grant & trk_spare_need);
 
   // ---------------------------------------------------------------------------
   // Core candidates
   // ---------------------------------------------------------------------------
 
-  logic [NB_CORES-1:0] core_idle;
-  logic [4:0]          idle_cores;
-  logic                mshr_shared_free;
-  logic [NB_CORES-1:0] core_ready;
-  logic [NB_CORES-1:0] core_masked;
-  logic [NB_CORES-1:0] core_after_ptr;
-  nb_core_t            core_ptr_q;
-  nb_core_t            core_pick;
-  logic                core_any;
+  // A core may take an MSHR when it holds none (its reserved one), or when
+  // more MSHRs are free than there are cores holding none. Counting the idle
+  // cores is the slowest step of P0, so we pick among all open cores and
+  // among the open idle cores side by side, and the count chooses between
+  // the two at the end (see Issue). Both picks are one-hot grants with an
+  // AND-OR request mux, like the tracker pick.
+  logic [NB_CORES-1:0]  core_idle;
+  logic [4:0]           idle_cores;
+  logic                 mshr_shared_free;
+  logic                 core_common;
+  logic [NB_CORES-1:0]  core_open;
+  logic [NB_CORES-1:0]  core_open_idle;
+  nb_core_t             core_ptr_q;
+  nb_core_t             core_pick_all;
+  nb_core_t             core_pick_idle;
+  nb_req_msg_t          msg_all;
+  nb_req_msg_t          msg_idle;
   logic [NB_MSHR_W-1:0] mshr_pick;
+
+  function automatic logic [NB_CORES-1:0] lowest_core(logic [NB_CORES-1:0] bits);
+    logic [NB_CORES-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < NB_CORES; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [NB_CORES-1:0] core_round_robin(logic [NB_CORES-1:0] ready,
+                                                          nb_core_t ptr);
+    logic [NB_CORES-1:0] masked;
+    masked = ready & ({NB_CORES{1'b1}} << (NB_CORE_W + 1)'(ptr + 1'b1));
+    return (masked != '0) ? lowest_core(masked) : lowest_core(ready);
+  endfunction
+
+  function automatic logic [NB_CORE_W-1:0][NB_CORES-1:0] core_index_masks();
+    logic [NB_CORE_W-1:0][NB_CORES-1:0] masks;
+    for (int b = 0; b < NB_CORE_W; b++) begin
+      for (int core = 0; core < NB_CORES; core++) masks[b][core] = ((core >> b) & 1) == 1;
+    end
+    return masks;
+  endfunction
+
+  localparam logic [NB_CORE_W-1:0][NB_CORES-1:0] CoreIndexMasks = core_index_masks();
+  localparam int unsigned MsgW = $bits(nb_req_msg_t);
+
+  logic [NB_CORES-1:0] core_grant_all;
+  logic [NB_CORES-1:0] core_grant_idle;
+  logic [NB_CORES-1:0] msg_column[MsgW];
 
   for (genvar core = 0; core < NB_CORES; core++) begin : g_core_ready
     nb_bank_t        bank;
@@ -175,13 +278,11 @@ module nb_issue_arb
     assign core_idle[core] = !trk_arb_core_busy[core];
     assign bank = nb_bank_of(ing_arb_req_msg[core].addr[NB_ADDR_W-1:NB_LINE_OFFSET_W]);
     assign op   = req_to_pipe_op(ing_arb_req_msg[core].op);
-    assign core_ready[core] = ing_arb_req_valid[core] && bank_open[bank] &&
-                              (!op_is_read(op) || egr_open[bank]) && trk_arb_spare_avail &&
-                              (trk_arb_mshr_free_cnt != '0) &&
-                              (core_idle[core] || mshr_shared_free);
+    assign core_open[core] = ing_arb_req_valid[core] && bank_open[bank] &&
+                             (!op_is_read(op) || egr_open[bank]);
+    assign core_open_idle[core] = core_open[core] && core_idle[core];
   end
 
-  // One MSHR stays reserved for every core that holds none
   always_comb begin
     idle_cores = '0;
     for (int core = 0; core < NB_CORES; core++) begin
@@ -189,22 +290,25 @@ module nb_issue_arb
     end
   end
   assign mshr_shared_free = (trk_arb_mshr_free_cnt > 7'(idle_cores));
+  assign core_common      = trk_arb_spare_avail && (trk_arb_mshr_free_cnt != '0);
 
-  assign core_after_ptr = {NB_CORES{1'b1}} << (NB_CORE_W + 1)'(core_ptr_q + 1'b1);
-  assign core_masked    = core_ready & core_after_ptr;
-  assign core_any    = |core_ready;
+  assign core_grant_all  = core_round_robin(core_open, core_ptr_q);
+  assign core_grant_idle = core_round_robin(core_open_idle, core_ptr_q);
 
   always_comb begin
-    core_pick = '0;
-    if (|core_masked) begin
-      for (int core = NB_CORES - 1; core >= 0; core--) begin
-        if (core_masked[core]) core_pick = nb_core_t'(core);
-      end
-    end else begin
-      for (int core = NB_CORES - 1; core >= 0; core--) begin
-        if (core_ready[core]) core_pick = nb_core_t'(core);
-      end
+    for (int core = 0; core < NB_CORES; core++) begin
+      for (int b = 0; b < MsgW; b++) msg_column[b][core] = ing_arb_req_msg[core][b];
     end
+  end
+
+  for (genvar b = 0; b < MsgW; b++) begin : g_core_msg
+    assign msg_all[b]  = |(core_grant_all & msg_column[b]);
+    assign msg_idle[b] = |(core_grant_idle & msg_column[b]);
+  end
+
+  for (genvar b = 0; b < NB_CORE_W; b++) begin : g_core_pick
+    assign core_pick_all[b]  = |(core_grant_all & CoreIndexMasks[b]);
+    assign core_pick_idle[b] = |(core_grant_idle & CoreIndexMasks[b]);
   end
 
   always_comb begin
@@ -215,160 +319,205 @@ module nb_issue_arb
   end
 
   // ---------------------------------------------------------------------------
-  // Maintenance and scrub candidates
+  // Maintenance, scrub and I/O candidates
   // ---------------------------------------------------------------------------
 
-  // They take slots nobody else wants, and every sixteenth slot they win
-  // over everything, so a flush finishes under full traffic
+  // Maintenance and scrub take slots nobody else wants, and every sixteenth
+  // slot they win over everything, so a flush finishes under full traffic.
+  // A maintenance line operation and the I/O port take shared MSHRs like a
+  // core that already holds one.
   localparam int unsigned ShareW = 4;
 
-  logic              maint_ready;
+  logic              maint_open;
   logic              scrub_ready;
-  logic              ms_any;
-  logic              ms_pick_scrub;
+  logic              io_open;
   logic              ms_favored;
-  logic              ms_take;
   logic              ms_turn_q;
   logic [ShareW-1:0] share_q;
-  nb_maint_pass_t    ms_pass;
 
-  assign maint_ready = maint_arb_valid && bank_open[nb_bank_of(maint_arb_pass.line)] &&
-                       (!maint_arb_pass.spare || trk_arb_spare_avail) &&
-                       ((maint_arb_pass.op != NB_OP_MAINT_LINE) ||
-                        ((trk_arb_mshr_free_cnt != '0) && mshr_shared_free));
+  assign maint_open  = maint_arb_valid && bank_open[nb_bank_of(maint_arb_pass.line)] &&
+                       (!maint_arb_pass.spare || trk_arb_spare_avail);
   assign scrub_ready = scrub_arb_valid && bank_open[nb_bank_of(scrub_arb_pass.line)];
-
-  assign ms_any        = maint_ready || scrub_ready;
-  assign ms_pick_scrub = scrub_ready && (!maint_ready || ms_turn_q);
-  assign ms_pass       = ms_pick_scrub ? scrub_arb_pass : maint_arb_pass;
-  assign ms_favored    = (share_q == '1);
-  assign ms_take       = ms_any && ms_favored;
-
-  // ---------------------------------------------------------------------------
-  // I/O candidate, from the shared MSHRs like a core that already holds one
-  // ---------------------------------------------------------------------------
-
-  logic io_ready;
-
-  assign io_ready = io_arb_valid && bank_open[nb_bank_of(io_arb_op.line)] &&
-                    trk_arb_spare_avail && (trk_arb_mshr_free_cnt != '0) && mshr_shared_free;
+  assign io_open     = io_arb_valid && bank_open[nb_bank_of(io_arb_op.line)] && core_common;
+  assign ms_favored  = (share_q == '1);
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
+
+  // Everything but a tracker pass depends on the reservation test, so the
+  // choice among maintenance, scrub, I/O and cores is made for both of its
+  // answers (view 0 with no shared MSHR free, view 1 with one) and the test
+  // picks a view at the end. A tracker pass depends on neither and is put in
+  // front of the chosen view last. Fields of an operation that does not
+  // issue are left as they fall.
+  typedef struct packed {
+    logic        ms_take;
+    logic        ms;
+    logic        ms_scrub;
+    logic        ms_line;
+    logic        io;
+    logic        core;
+    nb_core_t    core_pick;
+    logic        spare;
+    nb_pipe_op_t op;
+    nb_trk_rec_t rec;
+  } issue_view_t;
+
+  issue_view_t view_of[2];
+  issue_view_t view;
+
+  for (genvar index = 0; index < 2; index++) begin : g_view
+    localparam bit Shared = (index == 1);
+
+    logic           maint_ready;
+    logic           io_ready;
+    logic           core_any;
+    logic           ms_any;
+    logic           ms_pick_scrub;
+    logic           ms_take;
+    nb_maint_pass_t ms_pass;
+    nb_req_msg_t    core_msg;
+    issue_view_t    v;
+
+    assign maint_ready = maint_open && ((maint_arb_pass.op != NB_OP_MAINT_LINE) ||
+                                        ((trk_arb_mshr_free_cnt != '0) && Shared));
+    assign io_ready    = io_open && Shared;
+    assign core_any    = core_common && (Shared ? (|core_open) : (|core_open_idle));
+    assign core_msg    = Shared ? msg_all : msg_idle;
+
+    assign ms_any        = maint_ready || scrub_ready;
+    assign ms_pick_scrub = scrub_ready && (!maint_ready || ms_turn_q);
+    assign ms_pass       = ms_pick_scrub ? scrub_arb_pass : maint_arb_pass;
+    assign ms_take       = ms_any && ms_favored;
+
+    always_comb begin
+      v           = '0;
+      v.ms_take   = ms_take;
+      v.io        = !trk_any && io_ready && !ms_take;
+      v.core      = !trk_any && !io_ready && core_any && !ms_take;
+      v.ms        = ms_any && (ms_take || (!trk_any && !io_ready && !core_any));
+      v.ms_scrub  = ms_pick_scrub;
+      v.ms_line   = v.ms && (ms_pass.op == NB_OP_MAINT_LINE);
+      v.core_pick = Shared ? core_pick_all : core_pick_idle;
+
+      // Pipe operation
+      v.op.trk       = nb_trk_t'(mshr_pick);
+      v.op.spare_wbb = trk_arb_spare_id;
+      if (v.ms) begin
+        v.op.op         = ms_pass.op;
+        v.op.line       = ms_pass.line;
+        v.op.src        = ms_pick_scrub ? NB_SRC_SCRUB : NB_SRC_MAINT;
+        // A set/way or scrub pass has no tracker, and an ID past the last one
+        // keeps every tracker's ways in its busy mask
+        v.op.trk        = v.ms_line ? nb_trk_t'(mshr_pick) : nb_trk_t'(NB_TRACKERS);
+        v.op.setway     = !v.ms_line;
+        v.op.setway_way = ms_pass.way;
+        v.op.maint_kind = ms_pass.kind;
+        v.spare         = ms_pass.spare;
+      end else if (io_ready) begin
+        v.op.op   = io_arb_op.op;
+        v.op.line = io_arb_op.line;
+        v.op.src  = NB_SRC_IO;
+        v.spare   = v.io && op_needs_spare(io_arb_op.op);
+      end else begin
+        v.op.op   = req_to_pipe_op(core_msg.op);
+        v.op.line = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+        v.op.src  = NB_SRC_CORE;
+        v.op.core = v.core ? v.core_pick : '0;
+        v.spare   = v.core && op_needs_spare(v.op.op);
+      end
+      v.op.spare_valid = v.spare;
+
+      // Tracker record of an allocation
+      if (v.ms) begin
+        v.rec.op          = NB_OP_MAINT_LINE;
+        v.rec.src         = NB_SRC_MAINT;
+        v.rec.line        = ms_pass.line;
+        v.rec.maint       = 1'b1;
+        v.rec.maint_inval = ms_pass.inval;
+      end else if (io_ready) begin
+        v.rec.op    = io_arb_op.op;
+        v.rec.src   = NB_SRC_IO;
+        v.rec.txn   = nb_io_txn(io_arb_op.full, io_arb_op.slot);
+        v.rec.line  = io_arb_op.line;
+        v.rec.part  = io_arb_op.part;
+        v.rec.stash = io_arb_op.stash;
+      end else begin
+        v.rec.op          = req_to_pipe_op(core_msg.op);
+        v.rec.src         = NB_SRC_CORE;
+        v.rec.core        = core_msg.core;
+        v.rec.txn         = core_msg.txn;
+        v.rec.line        = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+        v.rec.offset      = core_msg.addr[NB_LINE_OFFSET_W-1:0];
+        v.rec.part        = core_msg.part;
+        v.rec.amo_op      = core_msg.amo_op;
+        v.rec.amo_dword   = core_msg.amo_dword;
+        v.rec.amo_operand = core_msg.amo_operand;
+        v.rec.amo_compare = core_msg.amo_compare;
+        // A reserved REQ op is answered like a reserved atomic operation
+        if (core_msg.op > NB_REQ_ATOMIC) begin
+          v.rec.amo_op = nb_amo_op_e'(3'd7);
+        end
+      end
+    end
+
+    assign view_of[index] = v;
+  end
+
+  assign view = mshr_shared_free ? view_of[1] : view_of[0];
 
   logic            issue_trk;
   logic            issue_core;
   logic            issue_io;
   logic            issue_ms;
   logic            issue_ms_line;
-  nb_req_msg_t     core_msg;
-  nb_pipe_opcode_e issue_op;
-  nb_line_addr_t   issue_line;
-  nb_bank_t        issue_bank;
   logic            issue_spare;
+  nb_pipe_opcode_e issue_op;
+  nb_bank_t        issue_bank;
 
-  // Every sixteenth slot goes to maintenance or scrub when they have work
-  assign issue_trk  = pipe_all_init_done && trk_any && !ms_take;
-  assign issue_io   = pipe_all_init_done && !trk_any && io_ready && !ms_take;
-  assign issue_core = pipe_all_init_done && !trk_any && !io_ready && core_any && !ms_take;
-  assign issue_ms   = pipe_all_init_done && ms_any &&
-                      (ms_take || (!trk_any && !io_ready && !core_any));
-  assign issue_ms_line = issue_ms && (ms_pass.op == NB_OP_MAINT_LINE);
-  assign core_msg   = ing_arb_req_msg[core_pick];
-
-  always_comb begin
-    if (issue_ms) begin
-      issue_op   = ms_pass.op;
-      issue_line = ms_pass.line;
-    end else if (issue_trk) begin
-      issue_op   = trk_arb_pass[trk_pick].op;
-      issue_line = trk_arb_pass[trk_pick].line;
-    end else if (issue_io) begin
-      issue_op   = io_arb_op.op;
-      issue_line = io_arb_op.line;
-    end else begin
-      issue_op   = req_to_pipe_op(core_msg.op);
-      issue_line = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-    end
-  end
-
-  assign issue_bank  = nb_bank_of(issue_line);
-  assign issue_spare = issue_ms ? ms_pass.spare :
-                       (issue_trk || issue_io || issue_core) && op_needs_spare(issue_op);
+  assign issue_trk     = pipe_all_init_done && trk_any && !view.ms_take;
+  assign issue_io      = pipe_all_init_done && view.io;
+  assign issue_core    = pipe_all_init_done && view.core;
+  assign issue_ms      = pipe_all_init_done && view.ms;
+  assign issue_ms_line = pipe_all_init_done && view.ms_line;
+  assign issue_spare   = (issue_trk && trk_spare) || (pipe_all_init_done && view.spare);
 
   assign arb_pipe_valid_p0 = issue_trk || issue_io || issue_core || issue_ms;
 
   always_comb begin
-    arb_pipe_op_p0             = '0;
-    arb_pipe_op_p0.op          = issue_op;
-    arb_pipe_op_p0.src         = issue_trk ? NB_SRC_TRACKER : issue_io ? NB_SRC_IO : NB_SRC_CORE;
-    arb_pipe_op_p0.repass      = issue_trk && trk_arb_pass[trk_pick].in_cam;
-    arb_pipe_op_p0.trk         = issue_trk ? trk_pick : nb_trk_t'(mshr_pick);
-    arb_pipe_op_p0.core        = issue_core ? core_pick : '0;
-    arb_pipe_op_p0.line        = issue_line;
-    arb_pipe_op_p0.spare_valid = issue_spare;
-    arb_pipe_op_p0.spare_wbb   = trk_arb_spare_id;
-    if (issue_ms) begin
-      arb_pipe_op_p0.src        = ms_pick_scrub ? NB_SRC_SCRUB : NB_SRC_MAINT;
-      // A set/way or scrub pass has no tracker, and an ID past the last one
-      // keeps every tracker's ways in its busy mask
-      arb_pipe_op_p0.trk        = issue_ms_line ? nb_trk_t'(mshr_pick) : nb_trk_t'(NB_TRACKERS);
-      arb_pipe_op_p0.setway     = !issue_ms_line;
-      arb_pipe_op_p0.setway_way = ms_pass.way;
-      arb_pipe_op_p0.maint_kind = ms_pass.kind;
+    if (trk_any && !view.ms_take) begin
+      arb_pipe_op_p0           = '0;
+      arb_pipe_op_p0.op        = trk_pass.op;
+      arb_pipe_op_p0.src       = NB_SRC_TRACKER;
+      arb_pipe_op_p0.repass    = trk_pass.in_cam;
+      arb_pipe_op_p0.trk       = trk_pick;
+      arb_pipe_op_p0.line      = trk_pass.line;
+      arb_pipe_op_p0.spare_wbb = trk_arb_spare_id;
+    end else begin
+      arb_pipe_op_p0 = view.op;
     end
+    arb_pipe_op_p0.spare_valid = issue_spare;
   end
 
-  assign arb_maint_issue_p0 = issue_ms && !ms_pick_scrub;
-  assign arb_scrub_issue_p0 = issue_ms && ms_pick_scrub;
+  assign issue_op   = arb_pipe_op_p0.op;
+  assign issue_bank = nb_bank_of(arb_pipe_op_p0.line);
+
+  assign arb_maint_issue_p0 = issue_ms && !view.ms_scrub;
+  assign arb_scrub_issue_p0 = issue_ms && view.ms_scrub;
 
   assign arb_trk_pass_grant_p0 = issue_trk;
   assign arb_trk_pass_id_p0    = trk_pick;
 
   assign arb_ing_issue_p0      = issue_core;
-  assign arb_ing_issue_core_p0 = core_pick;
+  assign arb_ing_issue_core_p0 = view.core_pick;
 
   assign arb_io_issue_p0 = issue_io;
   assign arb_io_mshr_p0  = nb_trk_t'(mshr_pick);
 
-  assign arb_trk_alloc_p0    = issue_core || issue_io || issue_ms_line;
-  assign arb_trk_alloc_id_p0 = nb_trk_t'(mshr_pick);
-  always_comb begin
-    arb_trk_alloc_rec_p0             = '0;
-    arb_trk_alloc_rec_p0.op          = req_to_pipe_op(core_msg.op);
-    arb_trk_alloc_rec_p0.src         = NB_SRC_CORE;
-    arb_trk_alloc_rec_p0.core        = core_msg.core;
-    arb_trk_alloc_rec_p0.txn         = core_msg.txn;
-    arb_trk_alloc_rec_p0.line        = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-    arb_trk_alloc_rec_p0.offset      = core_msg.addr[NB_LINE_OFFSET_W-1:0];
-    arb_trk_alloc_rec_p0.part        = core_msg.part;
-    arb_trk_alloc_rec_p0.amo_op      = core_msg.amo_op;
-    arb_trk_alloc_rec_p0.amo_dword   = core_msg.amo_dword;
-    arb_trk_alloc_rec_p0.amo_operand = core_msg.amo_operand;
-    arb_trk_alloc_rec_p0.amo_compare = core_msg.amo_compare;
-    // A reserved REQ op is answered like a reserved atomic operation
-    if (core_msg.op > NB_REQ_ATOMIC) begin
-      arb_trk_alloc_rec_p0.amo_op = nb_amo_op_e'(3'd7);
-    end
-    if (issue_io) begin
-      arb_trk_alloc_rec_p0       = '0;
-      arb_trk_alloc_rec_p0.op    = io_arb_op.op;
-      arb_trk_alloc_rec_p0.src   = NB_SRC_IO;
-      arb_trk_alloc_rec_p0.txn   = nb_io_txn(io_arb_op.full, io_arb_op.slot);
-      arb_trk_alloc_rec_p0.line  = io_arb_op.line;
-      arb_trk_alloc_rec_p0.part  = io_arb_op.part;
-      arb_trk_alloc_rec_p0.stash = io_arb_op.stash;
-    end
-    if (issue_ms_line) begin
-      arb_trk_alloc_rec_p0             = '0;
-      arb_trk_alloc_rec_p0.op          = NB_OP_MAINT_LINE;
-      arb_trk_alloc_rec_p0.src         = NB_SRC_MAINT;
-      arb_trk_alloc_rec_p0.line        = ms_pass.line;
-      arb_trk_alloc_rec_p0.maint       = 1'b1;
-      arb_trk_alloc_rec_p0.maint_inval = ms_pass.inval;
-    end
-  end
+  assign arb_trk_alloc_p0     = issue_core || issue_io || issue_ms_line;
+  assign arb_trk_alloc_id_p0  = nb_trk_t'(mshr_pick);
+  assign arb_trk_alloc_rec_p0 = view.rec;
 
   assign arb_trk_spare_take_p0 = issue_spare;
   assign arb_trk_spare_id_p0   = trk_arb_spare_id;
@@ -383,7 +532,7 @@ module nb_issue_arb
     end else begin
       if (issue_ms) begin
         share_q   <= '0;
-        ms_turn_q <= !ms_pick_scrub;
+        ms_turn_q <= !view.ms_scrub;
       end else if (arb_pipe_valid_p0 && !ms_favored) begin
         share_q <= share_q + 1'b1;
       end
@@ -391,7 +540,7 @@ module nb_issue_arb
         trk_ptr_q <= trk_pick;
       end
       if (issue_core) begin
-        core_ptr_q <= core_pick;
+        core_ptr_q <= view.core_pick;
       end
     end
   end

@@ -12,6 +12,7 @@ module nb_issue_arb_chk
   input logic        arb_pipe_valid_p0,
   input nb_pipe_op_t arb_pipe_op_p0,
   input logic        pipe_arb_port_busy[NB_BANKS],
+  input logic [NB_BANKS-1:0] port_busy_q,
   input logic        issue_trk,
   input logic        issue_core,
   input logic        trk_arb_pass_req[NB_TRACKERS],
@@ -39,8 +40,9 @@ module nb_issue_arb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     arb_trk_spare_take_p0 |-> trk_arb_spare_avail);
 
-  // Credits never leave their range
+  // Credits never leave their range, and our copy of the P5 writes matches the pipe
   for (genvar bank = 0; bank < NB_BANKS; bank++) begin : g_bank
+    assert property (@(posedge clk) disable iff (!rst_n) port_busy_q[bank] == pipe_arb_port_busy[bank]);
     assert property (@(posedge clk) disable iff (!rst_n) egr_credit_q[bank] <= EGR_LINES);
     assert property (@(posedge clk) disable iff (!rst_n) bq_credit_q[bank] <= BQ_DEPTH);
   end
