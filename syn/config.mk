@@ -53,6 +53,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# A unit with many ports and little logic gets a larger die than its cells
+# need, because its pins must fit along the edge (nb_scrub has 722 pins and
+# 304 cells, and at 40% its die edge held only 524 pin positions).
+NB_PIN_BOUND_UNITS = nb_scrub
+ifneq ($(filter $(NB_TOP),$(NB_PIN_BOUND_UNITS)),)
+export CORE_UTILIZATION ?= 10
+endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
