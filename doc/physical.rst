@@ -8,8 +8,8 @@ one design config (``syn/config.mk``) and one constraint file
 full 2 MiB slice (``LLC_SETS=2048``) and times it at the slow corner.
 ``make pnr`` lays out the units listed in ``syn/units.txt``, one at a time,
 each with its parameters of the 256 KiB slice (``LLC_SETS=256``, snoop filter
-scaled with it). The 256 KiB slice as a whole is not laid out (see Layout
-below). The full and the 256 KiB slice differ only in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
+scaled with it), and the data array as one bank. The 256 KiB slice as a
+whole is not laid out (see Layout below). The full and the 256 KiB slice differ only in ``LLC_SETS``. Every array that shrinks with it is held in macros, so the
 logic differs only in the tiling around them.
 
 Running the flow
@@ -73,7 +73,9 @@ Setting                            Purpose
 ``MACRO_PLACE_HALO = 2 2``         matches the halo of the platform's macro
                                    power grid
 ``GDS_ALLOW_EMPTY = fake.*``       the fake macros have no GDS
-``CORE_UTILIZATION = 40``          floorplan sized from cell and macro area
+``CORE_UTILIZATION = 40``          floorplan sized from cell and macro area,
+                                   10 for ``nb_scrub``, whose 722 pins do
+                                   not fit the edge of a die sized at 40%
 ``PLACE_DENSITY = 0.55``           leaves room for the macro halos
 =================================  ==========================================
 
@@ -531,7 +533,7 @@ they are in the slice, without wires.
      - 103,840
      - 7,475
      - 192
-   * - nb_issue_arb
+   * - nb_issue_arb (before the change below)
      - -277.8
      - port to port, ``trk_arb_core_busy`` to ``arb_trk_alloc_rec_p0``
      - 572.7 (``trk_arb_core_busy`` to ``bq_credit_q``)
@@ -555,30 +557,94 @@ addresses of the tag and SF RAMs. These nets are unbuffered before placement
 (48 macro pins per bank), so the 758.7 ps is pessimistic. The 192 macros are
 48 per bank (14 fakeram7_256x256 and 34 fakeram7_256x32).
 
-All 256 failing endpoints of the arbiter are output ports. Its flops are only
-the round-robin pointers, the maintenance share counter and the bank
-credits, and all of them meet timing from any input. The failing paths run
-from ``trk_arb_core_busy`` through the count of idle cores, the MSHR
-reservation test, the core round robin and the request mux to
-``arb_trk_alloc_rec_p0`` and ``arb_pipe_op_p0`` (1,418 ps of logic). In the
-slice ``trk_arb_core_busy`` is a flop of ``nb_trk_alloc``, and the record
-goes into the tracker record flops through one enable mux, so the whole path
-takes about 1.7 ns.
+The P0 arbiter
+~~~~~~~~~~~~~~
 
-The P0 path of review row R10 crosses three units. We added the shares from
-the two runs above:
+The arbiter row above is the RTL before the change described here, at the
+module's own defaults (four egress lines). Its flops are only the round-robin
+pointers, the maintenance share counter and the bank credits. At the
+parameters of the slice (``EGR_LINES=3``, ``BQ_DEPTH=8``) the same RTL failed
+247 endpoints, all of them output ports, with a worst slack of -225.5 ps.
+Two inputs started the failing paths, and each needed about 1.36 ns to reach
+an output, against the 1.14 ns that a port-to-port path gets:
+
+* ``trk_arb_core_busy``, through the count of idle cores (about 550 ps on
+  its own), the MSHR reservation test, the core round robin and the request
+  mux to ``arb_trk_alloc_rec_p0`` and ``arb_pipe_op_p0``.
+* ``pipe_arb_port_busy``, through the readiness of every candidate, the
+  round robins and the muxes to ``arb_pipe_op_p0``. This is the arbiter's
+  share of the P0 path of review row R10.
+
+We changed the RTL, not the budgets, in three ways, and no decision of the
+arbiter changed with them:
+
+* The arbiter keeps its own registered copy of the P5 write flags (see
+  "Pipeline" in the microarchitecture), so bank readiness comes from its own
+  flops. Its checker asserts that the copy equals ``pipe_arb_port_busy``.
+* Every choice that depends on the reservation test (maintenance and I/O
+  readiness, the core pick, the request record and the pipe operation) is
+  made for both answers of the test, and the test picks one at the end. The
+  count of idle cores now runs beside the round robins instead of in front
+  of them.
+* The tracker and core round robins give one-hot grants, and the granted
+  pass or request is an AND-OR mux over the grant.
+
+To check that the order of issue is unchanged, we ran the new and the old
+arbiter side by side in Verilator on the same random inputs, with a model of
+the pipe that feeds the P1 outcome back and raises the P5 write flags four
+cycles later. Over five seeds of 300,000 cycles every valid, grant, issue,
+allocation and spare output was the same in every cycle, and the pipe
+operation and the tracker record were the same whenever they were valid.
+Swapping the two answers of the reservation test, or shortening the copy of
+the write flags by a cycle, made the comparison fail. The comparison uses a
+copy of the old RTL and is not part of the repository.
+
+.. list-table:: nb_issue_arb at ``EGR_LINES=3``, ``BQ_DEPTH=8``, WC before placement (slack in ps, ``make -C syn unit``)
+   :header-rows: 1
+
+   * - RTL
+     - Setup WNS
+     - Failing endpoints
+     - Worst path
+     - Worst register endpoint
+     - Cells
+     - Flops
+   * - before the change
+     - -225.5
+     - 247
+     - ``trk_arb_core_busy`` to ``arb_pipe_op_p0``
+     - 627.5 (``trk_arb_core_busy`` to ``bq_credit_q``)
+     - 15,887
+     - 40
+   * - after the change
+     - 100.7
+     - 0
+     - ``trk_arb_spare_avail`` to ``arb_pipe_op_p0``
+     - 911.2 (``trk_arb_core_busy`` to ``egr_credit_q``)
+     - 12,286
+     - 56
+
+The register endpoints were read with ``report_checks -to [all_registers
+-data_pins]`` on the synthesized netlist of each run, since the report lists
+only the 200 worst endpoints. The worst path left runs from the spare-WBB
+flag, which gates the readiness of every tracker pass and every core
+request, to the line of the pipe operation. The 16 new flops are the copy of the write flags. The layout of
+the arbiter is in the Layout table below.
+
+The P0 path of review row R10 crosses three units. With the shares of the
+runs above it now reads:
 
 ==============================================================  =========
 Share of the P0 path                                            ps
 ==============================================================  =========
-``pipe_arb_port_busy`` from the P5 flops (one gate)             about 100
-arbiter, ``pipe_arb_port_busy`` to ``arb_pipe_op_p0``           1,361
+an arbiter input from the flop of its unit                      about 100
+arbiter, worst input to ``arb_pipe_op_p0``                      1,039
 tag pipeline, ``arb_pipe_op_p0`` to the macro pins with setup   909
 ==============================================================  =========
 
-That is about 2.4 ns against the 2.94 ns left after the clock uncertainty,
-before wires. It is a sum of unit figures, not a timed path, and only
-``make synth`` times it whole.
+That is about 2.05 ns against the 2.94 ns left after the clock uncertainty,
+before wires, and about 2.4 ns before the change. It is a sum of unit
+figures, not a timed path, and only ``make synth`` times it whole.
 
 No register-to-register path of the trackers fails either. The worst one
 runs from the snoop engine's busy bits to the snoop-wait flops of the table
@@ -658,27 +724,48 @@ a memory over 4,096 bits.
 Layout
 ======
 
-The 256 KiB slice has 682,636 cells, 17 times the 40,000 cells past which a
+The 256 KiB slice has 693,239 cells, 17 times the 40,000 cells past which a
 block may be laid out unit by unit. A layout that size does not fit the
 memory or the time of our machines (about 30,000 cells route in an hour, and
 60,000 cells take about 18 GB), so the slice as a whole is not laid out.
 ``make pnr`` lays out the units listed in ``syn/units.txt`` instead, smallest
-first, each with its parameters in the 256 KiB slice and with the same config
-and SDC as the slice. Each unit runs through ``make -C syn unit
-UNIT_STAGE=finish`` from an empty folder, and ``syn/summary.py --release``
-prints one line per unit. The target fails if a unit's flow fails, a report
-section is missing, or a unit misses any of these criteria: every net routed,
-no router DRC violation, and no negative setup or hold slack at WC or BC.
+first, with the same config and SDC as the slice. Each unit runs through
+``make -C syn unit UNIT_STAGE=finish`` from an empty folder, and
+``syn/summary.py --release`` prints one line per unit. The target fails if a
+unit's flow fails, a report section is missing, or a unit misses any of these
+criteria: every net routed, no router DRC violation, and no negative setup or
+hold slack at WC or BC.
 
-The layouts below ran with ``NUM_CORES=2`` on a machine shared with several
-simulation builds, so the run times are long for the size. Slack is in ps,
-setup as WNS and TNS, hold as the worst slack. Hold includes the removal
-check of ``rst_n``.
+``syn/units.txt`` has one line for every instance of ``nb_llc_slice``, each
+with its parameters in the 256 KiB slice, with two exceptions:
+
+* The data array is laid out as one bank, its logic (``nb_data_bank`` with
+  ``BANK=0``) and its staged RAM (``nb_ram_sp_staged``, 2,048 rows of 288
+  bits) on two lines, because the four banks are alike and the whole array
+  is 73,466 cells and 64 macros. ``LLC_SETS`` sets only the depth of the
+  RAMs, and 256 is already the smaller of the slice's two sizes.
+* ``nb_rst_sync``, the two reset flops, has no line of its own.
+
+Two units have no size parameter that can bring them within reach, and we
+lay them out at their slice size, where they are expected to fail on this
+machine. The tag pipeline's only size parameter is ``LLC_SETS``, and 256 is
+the smaller of the two sizes the slice is built at (83,861 cells and 72
+macros). The trackers have none, because the tracker counts are package
+constants (``NB_MSHRS``, ``NB_WBBS``), and they are 270,522 cells.
+
+The table gives every layout that finished, with the RTL it was made from.
+"Current" is the RTL as it is in the repository. The source files of ``nb_learn_regs``,
+``nb_regs`` and ``nb_learn`` have not changed since their layouts. Slack is
+in ps, setup as WNS and TNS, hold as the worst slack, and hold includes the
+removal check of ``rst_n``. The flow time is for a machine shared with
+several simulation builds, with ``NUM_CORES`` in parentheses, so it is long
+for the size.
 
 .. list-table:: Unit layouts of ``make pnr`` at 3.0 ns
    :header-rows: 1
 
    * - Unit
+     - RTL
      - Routed nets
      - DRC
      - WC setup
@@ -688,17 +775,19 @@ check of ``rst_n``.
      - Cells
      - Cell area (um2)
      - Flow time
-   * - nb_maint
-     - 6,705 of 6,705
+   * - nb_scrub
+     - current
+     - 424 of 424
      - 0
-     - 831.1 / 0.0
-     - 998.5 / 0.0
-     - 8.9
-     - 1.6
-     - 5,990
-     - 825.3
-     - 50 min
+     - 1,659.2 / 0.0
+     - 1,866.0 / 0.0
+     - 14.3
+     - 4.8
+     - 385
+     - 44.6
+     - 20 min (4)
    * - nb_learn_regs
+     - current
      - 5,727 of 5,727
      - 0
      - 1,030.8 / 0.0
@@ -707,8 +796,20 @@ check of ``rst_n``.
      - 5.3
      - 5,567
      - 718.6
-     - 22 min
+     - 22 min (2)
+   * - nb_maint
+     - current, with the walk queue
+     - 7,834 of 7,834
+     - 0
+     - 866.9 / 0.0
+     - 1,014.5 / 0.0
+     - 8.9
+     - 3.7
+     - 7,114
+     - 950.7
+     - 67 min (4)
    * - nb_regs
+     - current
      - 12,858 of 12,858
      - 0
      - 186.6 / 0.0
@@ -717,8 +818,9 @@ check of ``rst_n``.
      - 11.6
      - 11,951
      - 1,381.7
-     - 33 min
+     - 33 min (2)
    * - nb_learn
+     - current
      - 11,956 of 11,956
      - 0
      - 491.6 / 0.0
@@ -727,18 +829,28 @@ check of ``rst_n``.
      - 1.6
      - 12,012
      - 1,490.8
-     - 33 min
+     - 33 min (2)
 
-All four units meet every criterion. The ``nb_maint`` layout was made from its
-RTL before the walks gained their queue of busy ways, so the current
-``nb_maint`` (with the queue) has not been laid out. The clock tree of ``nb_maint`` has an
-insertion delay of 115 to 135 ps at WC and 63 to 75 ps at BC, and that of
-``nb_learn_regs`` 133 to 156 ps at WC. The worst setup path of ``nb_maint``
-is a port path (``pipe_maint_valid_p5`` to ``maint_pipe_recount_start``), and
-its worst hold figures are the removal checks of ``rst_n`` at the reclaim
-flops. The cell counts include the buffers, hold cells and clock tree of the
-layout, so they are above the counts of the same runs after synthesis (4,900
-and 4,795).
+All listed units meet every criterion. The lines that ``syn/summary.py
+--release`` printed for the layouts made on the current RTL:
+
+.. code-block:: text
+
+   nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 1659.2/0.0, hold WC 14.3 BC 4.8, BC setup 1866.0 ps, cells 385, area 44.6 um2, 20 min
+   nb_maint       PASS  nets 7834/7834 routed, DRC 0, WC setup 866.9/0.0, hold WC 8.9 BC 3.7, BC setup 1014.5 ps, cells 7114, area 950.7 um2, 67 min
+
+``nb_scrub`` has 722 pins and 304 cells after synthesis. At the default
+utilization of 40% its die edge held only 524 pin positions and pin placement
+stopped (``PPL-0024``), so ``syn/config.mk`` sizes its die at 10%. The
+second try with that setting passed. The clock tree of ``nb_maint`` has an
+insertion delay of 115 to 135 ps at WC. Its worst setup path is a port path
+(``pipe_maint_p5`` to ``maint_pipe_recount_commit``), and its worst hold
+figures are the removal checks of ``rst_n`` at the flops of the walk queue
+(``defer_head_q``, ``defer_valid_q``). The earlier layout of ``nb_maint``,
+on its RTL before the walk queue, had 6,705 routed nets, 5,990 cells and
+831.1 ps of setup slack at WC, and met every criterion too. The cell counts
+include the buffers, hold cells and clock tree of the layout, so they are
+above the counts after synthesis.
 
 The worst setup path of ``nb_regs`` is a port path from ``apb_slice_paddr``
 to ``reg_maint_reclaim_valid``, the reclaim start of a partition write, at
@@ -746,9 +858,8 @@ to ``reg_maint_reclaim_valid``, the reclaim start of a partition write, at
 read mux to ``slice_apb_prdata`` follows at 287 ps. Its first detailed
 routing pass left 3,231 violations, which later passes cleared.
 The worst setup path of ``nb_learn`` is a port path from ``reg_lrn_core`` to
-the counter read-out ``lrn_reg_learn_l``. The layout of ``nb_issue_arb`` was
-stopped soon after it started, and ``nb_ingress`` was not reached, so neither
-has a result.
+the counter read-out ``lrn_reg_learn_l``. The clock tree of
+``nb_learn_regs`` has an insertion delay of 133 to 156 ps at WC.
 
 Our first layout of ``nb_maint`` used the older port model, a virtual clock
 with a fixed latency of 300 ps. CTS then found 82 outputs failing hold at BC,
