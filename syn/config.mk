@@ -53,12 +53,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# A unit with many ports and little logic gets a larger die than its cells
-# need, because its pins must fit along the edge (nb_scrub has 722 pins and
-# 304 cells, and at 40% its die edge held only 524 pin positions).
-NB_PIN_BOUND_UNITS = nb_scrub
-ifneq ($(filter $(NB_TOP),$(NB_PIN_BOUND_UNITS)),)
-export CORE_UTILIZATION ?= 10
+# A unit with many ports for its logic gets a die sized for its pins rather
+# than its cells, because the pins must fit along the edge. At 40% the die of
+# nb_scrub (722 pins, 304 cells) had room for 524 pins, and that of
+# nb_issue_arb (7,704 pins, 12,300 cells) for 2,556.
+NB_UTILIZATION_nb_scrub     = 10
+NB_UTILIZATION_nb_issue_arb = 3
+ifneq ($(NB_UTILIZATION_$(NB_TOP)),)
+export CORE_UTILIZATION ?= $(NB_UTILIZATION_$(NB_TOP))
 endif
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
