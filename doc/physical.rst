@@ -74,8 +74,9 @@ Setting                            Purpose
                                    power grid
 ``GDS_ALLOW_EMPTY = fake.*``       the fake macros have no GDS
 ``CORE_UTILIZATION = 40``          floorplan sized from cell and macro area,
-                                   10 for ``nb_scrub``, whose 722 pins do
-                                   not fit the edge of a die sized at 40%
+                                   except for units whose pins do not fit
+                                   the edge of that die (10 for
+                                   ``nb_scrub``, 3 for ``nb_issue_arb``)
 ``PLACE_DENSITY = 0.55``           leaves room for the macro halos
 =================================  ==========================================
 
