@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D NB_FORMAL_TRACKERS nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_step_formal.sv --top nb_trk_step_formal
+read_slang -D NB_FORMAL_TRACKERS nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_rr_first.sv nb_trk_rr_pick_late.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_step_formal.sv --top nb_trk_step_formal
 prep -top nb_trk_step_formal
 
 [files]
@@ -16,6 +16,8 @@ prep -top nb_trk_step_formal
 ../rtl/nb_trk_prefix_or.sv
 ../rtl/nb_trk_find_first.sv
 ../rtl/nb_trk_rr_pick.sv
+../rtl/nb_trk_rr_first.sv
+../rtl/nb_trk_rr_pick_late.sv
 ../rtl/nb_trk_slot.sv
 ../rtl/nb_trk_cam.sv
 ../rtl/nb_trk_alloc.sv

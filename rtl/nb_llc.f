@@ -33,6 +33,8 @@ rtl/nb_trk_pkg.sv
 rtl/nb_trk_prefix_or.sv
 rtl/nb_trk_find_first.sv
 rtl/nb_trk_rr_pick.sv
+rtl/nb_trk_rr_first.sv
+rtl/nb_trk_rr_pick_late.sv
 rtl/nb_trk_slot.sv
 rtl/nb_trk_cam.sv
 rtl/nb_trk_alloc.sv

@@ -319,7 +319,7 @@ module nb_trackers
   // hold it, because squashed requests come back and would otherwise keep a
   // tracker from retiring for as long as its set stays busy.
 
-  nb_trk_vec_t        retire_cand;
+  nb_trk_vec_t        retire_held;
   nb_mshr_vec_t       retire_mshr;
   nb_wbb_vec_t        retire_wbb;
   logic               retire_mshr_any;
@@ -329,28 +329,32 @@ module nb_trackers
   logic         [1:0] retire_hist_q;
   logic               retire_recent;
 
-  assign retire_cand = retire_ok & ~(p1_squash ? '0 : p1_match);
+  // The P1 squash arrives late from the pipe, so it only picks between a
+  // pick that leaves P1's line out and one that takes every candidate.
+  assign retire_held = retire_ok & ~p1_match;
 
-  nb_trk_rr_pick #(
+  nb_trk_rr_pick_late #(
       .N(NB_MSHRS)
   ) u_retire_mshr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (retire_cand[NB_MSHRS-1:0]),
-      .advance(1'b1),
-      .grant  (retire_mshr),
-      .any    (retire_mshr_any)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_held(retire_held[NB_MSHRS-1:0]),
+      .req_all (retire_ok[NB_MSHRS-1:0]),
+      .take_all(p1_squash),
+      .grant   (retire_mshr),
+      .any     (retire_mshr_any)
   );
 
-  nb_trk_rr_pick #(
+  nb_trk_rr_pick_late #(
       .N(NB_WBBS)
   ) u_retire_wbb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (retire_cand[NB_TRACKERS-1:NB_MSHRS]),
-      .advance(1'b1),
-      .grant  (retire_wbb),
-      .any    (retire_wbb_any)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .req_held(retire_held[NB_TRACKERS-1:NB_MSHRS]),
+      .req_all (retire_ok[NB_TRACKERS-1:NB_MSHRS]),
+      .take_all(p1_squash),
+      .grant   (retire_wbb),
+      .any     (retire_wbb_any)
   );
 
   assign retire     = {retire_wbb, retire_mshr};
