@@ -197,11 +197,12 @@ Project targets
 =================  ==========================================================
 Target             Outcome
 =================  ==========================================================
-``make synth``     finished on the RTL before the ``sf_line_q`` fix, with
-                   ``SYNTH_HIERARCHICAL=1`` (about seven hours on the loaded
-                   machine). The flat run of earlier RTL sat in ABC
-                   technology mapping for hours, because ABC mapped the whole
-                   slice as one module. See the full-size slice below.
+``make synth``     finished in 40 to 48 minutes with ``NUM_CORES=4`` and
+                   ``SYNTH_HIERARCHICAL=1``, peaking at 4.9 GB. See the
+                   full-size slice below. An earlier run on a machine loaded
+                   with simulation builds took about seven hours, and a flat
+                   run sat in ABC technology mapping for hours, because ABC
+                   mapped the whole slice as one module.
 256 KiB synthesis  finished twice (``make -C syn synth SYNTH_SETS=256``),
                    before and after the ``sf_line_q`` fix. See below.
 ``make pnr``       unit layouts, see Layout below.
@@ -210,41 +211,83 @@ Target             Outcome
 The full-size slice
 -------------------
 
-The full-size run (``make synth``) has 879,731 cells, 97,178 flops and 733
-macros (512 in the data array, 192 in the tag pipeline, 16 in the line
-buffers and 13 in the I/O port). It failed 504 setup endpoints at the WC
-corner before placement with a worst slack of -185,859.0 ps, all of them
-flops of ``sf_line_q`` in ``u_maint``. That register sat in an
-asynchronous-reset block without a reset value, so synthesis held it while
-reset was asserted and the synchronized reset (fanout about 97,000,
-unbuffered before placement) reached its data pins. The register now has a
-block of its own without reset (``rtl/nb_maint.sv``). Past those endpoints the
-worst path has 166.5 ps to spare, from the partition event register of P4 to
-the successor flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
-``u_trk/u_table/succ_valid``), and port paths have 230.3 ps. The full-size
-run was not repeated after the fix, so the full-size figure with the fix is
-inferred from the 256-set run below, which times the same logic apart from
-the array sizes. It was not rerun for the line tag of the bank requests or
-for the victim-entry change either.
+Every figure here comes from ``make synth`` (WC corner, before placement).
+The table gives the runs in order, each on the RTL named.
+
+.. list-table:: Full-size slice, WC corner before placement (slack in ps)
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Flops
+     - Macros
+     - Setup WNS
+     - Failing endpoints
+     - Run time
+   * - before the ``sf_line_q`` fix
+     - 879,731
+     - 97,178
+     - 733
+     - -185,859.0
+     - 504
+     - about 7 h (loaded machine)
+   * - walk queue, retirement beside a squashed lookup
+     - 892,426
+     - 99,338
+     - 733
+     - -15.0
+     - 154
+     - 48 min
+   * - retirement pick steered by the P1 squash
+     - 893,476
+     - 99,338
+     - 733
+     - 278.2 (port), 393.3 (register)
+     - 0
+     - 40 min
+
+In the first run every failing endpoint was a flop of ``sf_line_q`` in
+``u_maint``. That register sat in an asynchronous-reset block without a reset
+value, so synthesis held it while reset was asserted and the synchronized reset
+(fanout about 97,000, unbuffered before placement) reached its data pins. The
+register now has a block of its own without reset (``rtl/nb_maint.sv``).
+
+The second run failed by 15 ps from the P1 CAM line (``pipe_trk_cam_line_p1``)
+to the successor flags of the tracker table. The line went through the CAM,
+the P1 outcome in the tag pipeline, the squash that gates the retirement
+candidates, the round-robin retirement pick and the wake-up of the successor.
+The retirement pick now runs twice in parallel from one pointer, once without
+the trackers of P1's line and once with every candidate, and the squash only
+selects between the two results (``rtl/nb_trk_rr_pick_late.sv``). The pick
+order is unchanged, and the third run has no failing endpoint. Its worst
+register path runs from the partition event register of P4 to the successor
+flags (``u_tag_pipe/u_part/event_q`` to ``u_trk/u_table/succ``), and its
+worst path is the port path from ``l2_slice_snprsp_msg`` to
+``slice_l2_snprsp_ready``. Hold before CTS is -0.6 ps at WC and -26.2 ps at
+BC, with 74,817 endpoints short at BC, which the layout's hold repair is
+there to fix.
+
+The unit table below is from the third run.
 
 ================  =========  ========  ======
 Unit              Cells      Flops     Macros
 ================  =========  ========  ======
-u_trk             270,487    24,535    0
-u_data_array      232,749    25,760    512
-u_tag_pipe        111,727    8,132     192
-u_modify          45,210     6,033     0
-u_mem_port        43,345     7,119     0
-u_egress          40,488     8,275     0
-u_line_buf        34,224     2,915     16
+u_trk             271,023    24,535    0
+u_data_array      241,949    27,664    512
+u_tag_pipe        113,572    8,231     192
+u_modify          45,223     6,033     0
+u_mem_port        43,242     7,119     0
+u_egress          41,496     8,275     0
+u_line_buf        34,594     2,915     16
 u_ingress         29,601     6,464     0
-u_io              24,705     3,604     13
+u_io              24,822     3,604     13
 u_arb             16,201     40        0
 u_learn           10,981     1,484     0
 u_regs            9,928      1,096     0
-u_maint           5,091      975       0
+u_maint           5,765      1,115     0
 u_learn_regs      4,603      711       0
-top and others    391        35        0
+u_scrub           50         50        0
+top and others    426        2         0
 ================  =========  ========  ======
 
 The 256 KiB slice
