@@ -788,6 +788,10 @@ with its parameters in the 256 KiB slice, with two exceptions:
   bits) on two lines, because the four banks are alike and the whole array
   is 73,466 cells and 64 macros. ``LLC_SETS`` sets only the depth of the
   RAMs, and 256 is already the smaller of the slice's two sizes.
+  Synthesized alone with the files and parameters of its line, the staged
+  RAM has 5,529 cells, 594 flops and 16 macros (eight fakeram7_256x256 and
+  eight fakeram7_256x32) and 1,837.7 ps of setup slack at WC before
+  placement.
 * ``nb_rst_sync``, the two reset flops, has no line of its own.
 
 Two units have no size parameter that can bring them within reach, and we
@@ -886,7 +890,13 @@ All listed units meet every criterion. The lines that ``syn/summary.py
 ``nb_scrub`` has 722 pins and 304 cells after synthesis. At the default
 utilization of 40% its die edge held only 524 pin positions and pin placement
 stopped (``PPL-0024``), so ``syn/config.mk`` sizes its die at 10%. The
-second try with that setting passed. The clock tree of ``nb_maint`` has an
+second try with that setting passed. The first try of ``nb_issue_arb``, on
+the RTL with the timing change above, stopped the same way (7,704 pins
+against 2,556 positions), and its die is now sized at 3%. Its second try and
+the first of ``nb_io_port`` had not finished when this table was written.
+At 3% the arbiter's logic sits in the middle of a die about 220 um wide, with
+its pins on the edge, so its port paths carry wires that the slice does not
+have. The clock tree of ``nb_maint`` has an
 insertion delay of 115 to 135 ps at WC. Its worst setup path is a port path
 (``pipe_maint_p5`` to ``maint_pipe_recount_commit``), and its worst hold
 figures are the removal checks of ``rst_n`` at the flops of the walk queue
@@ -947,8 +957,12 @@ Not run
   line tag.
 * An out-of-context run of ``nb_data_bank`` on the current RTL.
 * A layout of the whole 256 KiB slice (see Layout).
-* Layouts of the units past 40,000 cells, and of the units listed in
-  ``syn/units.txt`` that the Layout table does not show yet.
+* ``make pnr`` as one target. Its units were laid out one at a time through
+  ``make -C syn unit``, which is what the target runs for each line.
+* Layouts of the units of ``syn/units.txt`` that the Layout table does not
+  show: ``nb_ram_sp_staged``, ``nb_issue_arb``, ``nb_data_bank``,
+  ``nb_io_port``, ``nb_ingress``, ``nb_line_buf``, ``nb_egress``,
+  ``nb_mem_port``, ``nb_amo_modify``, ``nb_tag_pipe`` and ``nb_trackers``.
 * ``make gate-slice`` to the end. On a 256 KiB slice netlist of 95 MB, the
   Icarus compiler held 3.4 GB after two minutes in a first try, which we
   stopped because the shared machine had no memory left. A second try under
