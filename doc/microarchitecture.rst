@@ -249,6 +249,378 @@ I/O read, no owner                     ``bank_read`` on a hit, else ``mem_read``
 Every read that inserts a presence bit owns that SF way (``own_sf``) until it
 retires, so the entry cannot be victimized before the fill reaches the L2.
 
+Payload store
+~~~~~~~~~~~~~
+
+Most of a request record is written once, when its tracker is taken, and is
+later read by one unit at a time. For MSHRs we keep that part in two 1R1W
+arrays indexed by MSHR number, and each array is read in a cycle that its
+reader already spends on the tracker. The tracker table keeps in flops only
+what its own control reads every cycle and what several units can read in
+one cycle. WBB records stay in flops whole.
+
+The request store (``u_trk.u_req_store``, module ``nb_trk_req_store``) holds
+what only the pipe reads of an MSHR. It is written in the P0 cycle that takes
+the MSHR and read in the P0 cycle that grants the MSHR a pass, so the row sits
+in a register when P1 starts. The operand store (``u_modify.u_operand_ram``)
+holds an atomic's operation and operands, which only the modify step reads. It
+is written in the same P0 cycle as the request store and read in the cycle in
+which the modify step's request slot loads the MSHR.
+
+Fields
+^^^^^^
+
+Every field of a request record, where it is kept and who reads it:
+
+==================================  ====  ====================  ===========================================
+Field                               Bits  Kept in               Readers, cycle
+==================================  ====  ====================  ===========================================
+``op``                              4     flops, all 80         P1 record (P4 decision of data passes),
+                                                                modify load (I/O write or atomic), DAT
+                                                                header load (atomic flit), ``pass_op`` at
+                                                                allocation
+``src``                             3     flops, MSHRs, as      MSHR quotas every cycle (``src`` is
+                                          ``of_core`` (1 bit)   ``NB_SRC_CORE``). A WBB has no reader
+``core``                            4     flops, all 80         MSHR quotas every cycle, CompAck check on
+                                                                arrival, P1 record (P3 lookup, P4), DAT
+                                                                and RSP header loads
+``txn``                             6     flops, all 80         P1 record (header of a hit at P4, I/O full
+                                                                flag), DAT and RSP header loads, modify
+                                                                load (I/O slot and full flag)
+``line``                            42    flops, all 80         CAM at P1 and P4, pass requests every
+                                                                cycle, memory request loads, SNP, error log
+``offset``                          6     bit 5 in flops as     bit 5 addresses the line buffer in the
+                                          ``amo_beat``, bits    cycle after the modify load, bits [4:0] go
+                                          [4:0] in the operand  to ALU stage 1. The alignment check moves
+                                          store                 to ``amo_misaligned``
+``part``                            4     request store for     P1 record, used in P2 (way mask and
+                                          MSHRs, flops for      limit), P3 and P4
+                                          WBBs
+``cls``, ``dead``, ``dirty``        5     flops, WBBs           P1 record, used in P4. Always zero for an
+                                                                MSHR, which stores none of them
+``poison``                          1     not kept              no reader. WB poison travels with the
+                                                                beats in the line buffer
+``amo_op``, ``amo_dword``           4     operand store         ALU stage 1. The P4 error check moves to
+                                                                ``amo_reserved`` and ``amo_misaligned``
+``amo_operand``, ``amo_compare``    128   operand store         ALU stage 1
+``stash``                           1     request store         P1 record (data pass of an I/O write)
+``maint``                           1     flops, WBBs           P1 record. For an MSHR it is ``op`` =
+                                                                ``NB_OP_MAINT_LINE`` and is not stored
+``maint_inval``                     1     request store         P1 record (maintenance line pass)
+``cleanup_core``                    4     flops, MSHRs          P1 record of a cleanup pass. Written by a
+                                                                SnpShared answer, never at allocation
+==================================  ====  ====================  ===========================================
+
+The arbiter makes two new bits at P0: ``amo_reserved`` (a reserved
+``amo_op``, or a REQ with a reserved ``op``) and ``amo_misaligned`` (the
+address is not a multiple of the size). Both go into the request store, so
+P4 decides an atomic's error answer without the operand store.
+
+The fields that stay in flops do so for one of these reasons:
+
+* ``line``, ``core`` and ``of_core`` feed logic that runs every cycle over all
+  trackers (the CAM, the pass requests, the MSHR quotas).
+* ``op``, ``core`` and ``txn`` have up to four readers that can load four
+  different trackers in one cycle: the P1 record, the DAT slot, the RSP slot
+  and the modify slot. An array would need one copy per reader, and each copy
+  (80 rows of 14 bits) is small enough that the wrapper keeps it in flops, so
+  copies would only multiply the flops. We keep one set and select from it.
+* ``amo_beat`` is needed in the cycle after the modify load, before the
+  operand store can answer.
+* ``cleanup_core`` has its own writer, the snoop answer.
+* A WBB is taken by WB intake or by P4, and both can take one in the same
+  cycle, while a 1R1W array has one write port. The WBB payload is 320 bits,
+  which the wrapper would keep in flops anyway, so a second array would only
+  double it.
+
+Arrays
+^^^^^^
+
+=============  =====  =====  ==================  ============================================
+Array          Depth  Width  Row type            Implementation
+=============  =====  =====  ==================  ============================================
+request store  48     8      ``nb_trk_req_t``    ``nb_ram_1r1w``, 384 bits, flops inside the
+                                                 wrapper
+operand store  48     137    ``nb_amo_args_t``   ``nb_ram_1r1w``, three ``fakeregfile_64x64``
+                                                 (192 bits wide, 55 unused)
+=============  =====  =====  ==================  ============================================
+
+=============  ======  ============================  ==========================  ==========================
+Array          Port    Enable                        Address                     Cycle
+=============  ======  ============================  ==========================  ==========================
+request store  write   ``arb_trk_alloc_p0``          ``arb_trk_alloc_id_p0``     P0 of every MSHR taken
+request store  read    ``arb_trk_pass_grant_p0``     ``arb_trk_pass_id_p0``      P0, row registered for P1
+                       with an MSHR ID
+operand store  write   ``arb_mod_alloc_p0``          ``arb_mod_alloc_id_p0``     P0 of every MSHR taken
+operand store  read    load of the modify slot       MSHR the slot loads         load cycle L, row captured
+                                                                                 at the end of L+1
+=============  ======  ============================  ==========================  ==========================
+
+Every MSHR allocation writes both arrays (core requests, I/O line operations
+and maintenance line passes). The operand row is zero for anything but an
+atomic. No row is read before its tracker's allocation has written it.
+
+Read cycles
+^^^^^^^^^^^
+
+==========================  ========================  ==================================================
+Reader                      Address, cycle            Source and use
+==========================  ========================  ==================================================
+pipe, MSHR pass             ``arb_trk_pass_id_p0``,   request store, registered at the end of P0,
+                            P0                        picked at P1 into ``p2_rec_q``
+pipe, MSHR taken at P0      none                      ``p1_req_q``, the row being written, held for P1
+pipe, WBB pass              P1 tracker ID, P1         WBB flops, 32-to-1 select into ``p2_rec_q``
+pipe, table fields          P1 tracker ID, P1         ``op``, ``core``, ``txn`` (80 to 1) and
+                                                      ``cleanup_core`` (48 to 1) into ``p2_rec_q``
+modify step, control        slot pick, L              table flops, 48-to-1 select into the slot
+                                                      (``nb_mod_ctl_t``), issue from L+1
+modify step, operands       slot pick, L              operand store, captured in ``operand_q`` at the
+                                                      end of L+1, used by ALU stage 1 in the cycle
+                                                      after the issue
+DAT header load             DAT slot pick             table flops (``core``, ``txn``, ``op``) and plan
+                                                      flags, registered in the DAT slot
+RSP load                    RSP slot pick             table flops, registered in the RSP slot
+CompAck check               ``ing_trk_ack.trk``       ``core`` flops, same cycle
+MSHR quotas                 all, every cycle          ``core`` and ``of_core`` flops
+reserved-atomic log line    P4                        line of the P4 pass (``pipe_io_line_p4``)
+==========================  ========================  ==================================================
+
+The pipe's record (``trk_pipe_rec_p1``, ``nb_pipe_rec_t``) is put together in
+``nb_trk_req_store`` at P1. ``op``, ``core`` and ``txn`` come from the table by
+the P1 tracker ID. The rest depends on what the P1 operation holds:
+
+* an MSHR granted a pass at P0 takes the request store's row;
+* an MSHR taken at P0 for its first pass takes ``p1_req_q``;
+* a WBB takes its flops, with ``stash``, ``maint_inval`` and the two atomic
+  bits zero;
+* an operation without a tracker (set/way, scrub) gets zeros.
+
+For an MSHR, ``cls``, ``dead`` and ``dirty`` are zero and ``maint`` is
+``op`` = ``NB_OP_MAINT_LINE``. The request store is under 4,096 bits, so
+its row is a register output at the start of P1 like every other source, and
+the pick costs no more than the select it replaces. If the store ever grows
+past 4,096 bits and is tiled with macros, the pick must move to P2, because
+a macro read takes the whole of P1.
+
+The modify step loads the 9-bit control of one MSHR into its slot as before,
+and the index of the load addresses the operand store in the same cycle. The
+store's outputs go straight into ``operand_q`` at the end of the next cycle,
+with no logic in between, and ALU stage 1 takes the operation, size, offset,
+operand and compare value from there. ``operand_q`` loads every cycle. This
+is safe because the store is read only when the slot loads, and the slot
+loads again at the earliest in the cycle of the last issue of the MSHR it
+holds, so the row of that MSHR is still on the store's outputs at the end of
+that cycle. For example, with MSHR 5 and then MSHR 9:
+
+=====  =================================  =====================  ==============  ============
+Cycle  Slot                               Store outputs at end   ``operand_q``   ALU stage 1
+=====  =================================  =====================  ==============  ============
+L      loads 5, reads row 5               older row              older row
+L+1    5 issues its beat, loads 9,        row 5                  older row
+       reads row 9
+L+2    9 issues its beat                  row 9                  row 5           MSHR 5
+L+3                                       row 9                  row 9           MSHR 9
+=====  =================================  =====================  ==============  ============
+
+An I/O write's merged beats pass the ALU with the reserved operation, which
+leaves the beat unchanged whatever ``operand_q`` holds. The atomic's old value
+still goes to ``u_old_ram``, and its DAT is read from there, as described in
+`Atomics and I/O`_.
+
+Copies
+^^^^^^
+
+No array holds a second copy of a field. Three bits are kept twice in another
+form, because two readers need them at different times: offset bit 5 is in
+flops as ``amo_beat`` for the modify step's line buffer read, and
+``amo_reserved`` and ``amo_misaligned`` in the request store stand for
+``amo_op``, ``amo_dword`` and offset bits [2:0] of the operand store, for P4.
+
+Selects
+^^^^^^^
+
+=========================  =================  ===============================  ===============================
+Select                     Unit               Before                           After
+=========================  =================  ===============================  ===============================
+record to the pipe         ``nb_trackers``    80 to 1 of 214 bits, at P1       80 to 1 of 14 bits, 32 to 1 of
+                                                                               10, 48 to 1 of 4, at P1, and 48
+                                                                               to 1 of 8 inside the request
+                                                                               store at P0
+modify slot                ``nb_amo_modify``  48 to 1 of 146 bits              48 to 1 of 9 bits
+reserved-atomic log line   ``nb_io_port``     48 to 1 of 42 bits               none, the pipe sends the line
+record at P2, P3 and P4    ``nb_tag_pipe``    3 registers of 214 bits          3 registers of 32 bits
+=========================  =================  ===============================  ===============================
+
+The DAT select (48 to 1 of the 21-bit header and its poison bit), the RSP select
+(80 to 1, 20 bits), the memory request and SNP selects (line only), the
+error log lines and the arbiter's pass select (operation and line) already
+carry only what their readers use, so they stay.
+
+Cases
+^^^^^
+
+A tracker freed and taken again while a read of its old owner is in flight
+   A request store read is made at P0 for a tracker whose pass is in flight,
+   and such a tracker cannot retire before its plan arrives at P4. The only
+   MSHR freed at P1 is one whose first pass was squashed, and that pass
+   read ``p1_req_q``, not the store. An MSHR retired in cycle R can be
+   taken again at R+1 at the earliest, because the free views are
+   registered. An operand row is read at the modify load and used in the
+   cycle after the issue, and the MSHR retires only after ``mod_trk_done``,
+   which follows the last ALU write. For example, MSHR 5's atomic issues its
+   beat in cycle G and ALU stage 1 uses the operands at G+1. The done report
+   comes after the three ALU stages and the write into the buffer, and the
+   DAT and the data pass follow before MSHR 5 retires. A new atomic that
+   takes MSHR 5 in the cycle after writes row 5 at its own P0, long after
+   the old operands left ``operand_q``. The DAT and RSP slots hold their
+   headers in their own registers, and a tracker retires only after its
+   last DAT flit or its RSP handshake. So no read of a freed tracker's row
+   is ever used.
+
+Two units want one tracker's payload in the same cycle
+   Each array has one reader, and the fields with more than one reader are
+   in flops, so no array is asked twice. In one cycle the arbiter can grant
+   MSHR 3 a pass (request store), the modify slot can load MSHR 12 (operand
+   store), the DAT slot can load the header of MSHR 20 and the RSP slot the
+   WbAck of WBB 50 (both from flops). No flow asks two units for the payload
+   of one tracker at once, but nothing depends on that. Every reader gets
+   its row in its own cycle.
+
+A pass granted in the very cycle its payload is written
+   This is the first pass of every MSHR taken at P0. The wrapper's model
+   returns the old row when one row is read and written in the same cycle,
+   and the macros promise nothing for that case, so the store is not read
+   then (the arbiter never grants and allocates in one cycle). P1 takes
+   ``p1_req_q`` instead, and ``op``, ``core`` and ``txn`` come from table
+   flops written at the end of P0. For example, MSHR 4 last held a
+   ReadUnique of partition 2. At cycle t it is taken by an I/O write with
+   stash in partition 9. At t+1 the P1 record shows partition 9 with stash
+   set, while the store's row would still have shown partition 2. A later
+   pass of the same MSHR is granted two cycles after the write at the
+   earliest (a link at P1 makes it wait, and a plan at P4 makes it retry or
+   ask for a data pass). WBB records are flops, and the earliest WBB pass
+   (an EvictNotice granted in the cycle after intake) reads them at P1, two
+   cycles after the write. The operand store is first read after the first
+   pass has reached P4 and the line is gathered. A pass always sees the
+   request of its own owner.
+
+Reset in mid-write
+   The arrays have no reset, and a reset that asserts while a row is being
+   written leaves that row unknown. After reset every tracker is free, and
+   each row is written at allocation before anything uses it, because the
+   first pass takes ``p1_req_q`` and the modify step reads only MSHRs whose
+   plan asked for it. The read registers of the wrappers have no reset either,
+   and they are used only under ``p1_grant_q`` or the ALU's input valid,
+   which reset clears. No MSHR is taken during reset or the initialization
+   walk, so no new write starts then. No control state depends on array
+   contents, and random initial contents (``+verilator+rand+reset+2``) are
+   harmless.
+
+A first pass squashed at P1
+   It frees its MSHR and leaves that MSHR's rows behind. The request is
+   issued again later, on whatever MSHR is free then, and its own P0 writes
+   that MSHR's rows.
+
+Timing
+^^^^^^
+
+The request store's read address is the arbiter's tracker pick, which also
+selects the P0 line that addresses the tag macros one 80-to-1 select later,
+so the new path is no longer than the row address path that P0 already has.
+The read select ends at the wrapper's output register. The arbiter's two new
+bits add two gate levels after the core message select on the way to the
+store's write data, and the operands take the same select to the macro data
+pins. The operand store's read address comes from the modify slot's
+round-robin pick, and its enable from the slot's free term, which also
+enables the slot register. The Liberty view
+of ``fakeregfile_64x64`` gives 218 ps from clock to data, but we plan on a
+whole cycle, so that a real register file fits. No stage is added. A hit
+still takes its DAT header from P4, so ``top_hit_latency`` stays at 11
+cycles, and each store takes at most one read and one write per cycle, so
+the pipe keeps one pass per cycle.
+
+Signals that change
+^^^^^^^^^^^^^^^^^^^
+
+==============================  =====================  ===========  ==================================================
+Signal                          Type                   From, to     Meaning
+==============================  =====================  ===========  ==================================================
+``pipe_trk_rec_id``             removed                pipe,trk     the trackers read the store from their P0 inputs
+``trk_pipe_rec_p1``             nb_pipe_rec_t (32)     trk,pipe     record of the P1 operation (replaces
+                                                                    ``trk_pipe_rec``, 214 bits), zero without tracker
+``arb_trk_alloc_rec_p0``        nb_trk_rec_t (74)      arb,trk      no operands, adds the two atomic bits and
+                                                                    ``amo_beat``
+``ing_trk_wbb_rec``             nb_trk_rec_t (74)      ingress,trk  same type, WBB fields only
+``pipe_trk_alloc_rec_p4``       nb_trk_rec_t (74)      pipe,trk     same type, WBB fields only
+``arb_mod_alloc_p0``            logic                  arb,modify   an MSHR is taken, write its operand row
+``arb_mod_alloc_id_p0``         logic [5:0]            arb,modify   that MSHR
+``arb_mod_args_p0``             nb_amo_args_t (137)    arb,modify   operation, size, offset [4:0], operand and
+                                                                    compare, zero unless the request is an atomic
+``trk_mod_payload[48]``         nb_mod_ctl_t (9)       trk,modify   kind, full, poison, beat and I/O slot (replaces
+                                                                    ``nb_mod_req_t``, 146 bits)
+``trk_io_line[48]``             removed                trk,io       replaced by ``pipe_io_line_p4``
+``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, logged with a reserved atomic
+==============================  =====================  ===========  ==================================================
+
+=================  ======  =========================================================================
+Type               Bits    Fields
+=================  ======  =========================================================================
+``nb_trk_rec_t``   74      ``op``, ``src``, ``core``, ``txn``, ``line``, ``part``, ``cls``, ``dead``,
+                           ``dirty``, ``stash``, ``maint``, ``maint_inval``, ``amo_reserved``,
+                           ``amo_misaligned``, ``amo_beat`` (was 214 bits)
+``nb_trk_req_t``   8       ``part``, ``stash``, ``maint_inval``, ``amo_reserved``, ``amo_misaligned``
+``nb_pipe_rec_t``  32      ``op``, ``core``, ``txn``, ``part``, ``cls``, ``dead``, ``dirty``,
+                           ``stash``, ``maint``, ``maint_inval``, ``amo_reserved``,
+                           ``amo_misaligned``, ``cleanup_core``
+``nb_mod_ctl_t``   9       ``kind``, ``full``, ``force_poison``, ``beat``, ``slot``
+=================  ======  =========================================================================
+
+``nb_decide`` takes ``nb_pipe_rec_t`` and tests ``amo_reserved`` and
+``amo_misaligned`` in place of ``amo_op``, ``amo_dword`` and ``offset``.
+``nb_maint`` still watches ``op`` and ``maint`` on the P4 allocation port.
+
+Flops
+^^^^^
+
+The counts below come from the field widths. They are not synthesis results,
+which ``make -C syn synth SYNTH_SETS=256`` will give.
+
+===========================================================================================  ========
+Change                                                                                       Flops
+===========================================================================================  ========
+``amo_q`` leaves the table (48 rows of 138 bits)                                             -6,624
+MSHR ``src`` (2 bits used), ``part``, ``stash``, ``maint``, ``maint_inval`` leave the table  -432
+``of_core`` and ``amo_beat`` per MSHR                                                        +96
+``cleanup_core`` for MSHRs only                                                              -128
+request store, flops inside the wrapper                                                      +384
+modify slot and read register narrowed, ``operand_q`` added                                  -137
+pipe record registers at P2, P3 and P4                                                       -546
+total                                                                                        -7,387
+===========================================================================================  ========
+
+The operand store adds three register-file macros. The P2 to P4 row counts
+only what hierarchical synthesis keeps, which is every bit of the old record
+while ``nb_decide`` keeps its whole record port.
+
+Checks
+^^^^^^
+
+The tracker checker keeps its own copy of every allocation record, taken
+from the three allocation ports, and asserts that ``trk_pipe_rec_p1`` matches
+it for every operation that holds a tracker at P1. It also asserts that the
+request store is read only for a busy MSHR with a pass request. The modify
+checker keeps a copy of ``arb_mod_args_p0`` per MSHR and asserts that ALU
+stage 1 sees the operands of the MSHR it runs, and that the operand store is
+read only on a slot load. The checkers take ``op``, ``core`` and ``of_core``
+from the table, and ``stash`` from their own copy.
+
+The tracker proof harnesses connect ``trk_pipe_rec_p1`` in place of the
+record port and read ``core`` from the table, and the bound, line and step
+proofs read ``nb_ram_1r1w`` and ``nb_trk_req_store`` as well. At the proof
+size the request store has two rows, and no proved property reads it.
+``tb_trackers`` checks ``trk_pipe_rec_p1`` in the cycle after each grant or
+allocation it drives.
+
 Pipeline
 --------
 
