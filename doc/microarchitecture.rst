@@ -583,20 +583,22 @@ Flops
 ^^^^^
 
 The counts below come from the field widths. They are not synthesis results,
-which ``make -C syn synth SYNTH_SETS=256`` will give.
+which ``make -C syn synth SYNTH_SETS=256`` will give. The 76-bit rows count
+every record field that reached the table's output port, whether or not a
+unit read it, because hierarchical synthesis keeps such flops. For the same
+reason the table exports its MSHR and WBB fields as separate views, each
+with only the fields of the table above.
 
-===========================================================================================  ========
-Change                                                                                       Flops
-===========================================================================================  ========
-``amo_q`` leaves the table (48 rows of 138 bits)                                             -6,624
-MSHR ``src`` (2 bits used), ``part``, ``stash``, ``maint``, ``maint_inval`` leave the table  -432
-``of_core`` and ``amo_beat`` per MSHR                                                        +96
-``cleanup_core`` for MSHRs only                                                              -128
-request store, flops inside the wrapper                                                      +384
-modify slot and read register narrowed, ``operand_q`` added                                  -137
-pipe record registers at P2, P3 and P4                                                       -546
-total                                                                                        -7,387
-===========================================================================================  ========
+==================================================================================  ========
+Change                                                                              Flops
+==================================================================================  ========
+``amo_q`` leaves the table (48 rows of 138 bits)                                    -6,624
+table records, 80 rows of 76 bits, become 48 MSHR rows of 62 and 32 WBB rows of 66  -992
+request store, flops inside the wrapper                                             +384
+modify slot and read register narrowed, ``operand_q`` added                         -137
+pipe record registers at P2, P3 and P4                                              -546
+total                                                                               -7,915
+==================================================================================  ========
 
 The operand store adds three register-file macros. The P2 to P4 row counts
 only what hierarchical synthesis keeps, which is every bit of the old record
