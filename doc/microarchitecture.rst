@@ -587,7 +587,7 @@ which ``make -C syn synth SYNTH_SETS=256`` will give. The 76-bit rows count
 every record field that reached the table's output port, whether or not a
 unit read it, because hierarchical synthesis keeps such flops. For the same
 reason the table exports its MSHR and WBB fields as separate views, each
-with only the fields of the table above.
+with only the fields kept for that kind of tracker.
 
 ==================================================================================  ========
 Change                                                                              Flops
