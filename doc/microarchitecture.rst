@@ -619,7 +619,10 @@ from the table, and ``stash`` from their own copy.
 The tracker proof harnesses connect ``trk_pipe_rec_p1`` in place of the
 record port and read ``core`` from the table, and the bound, line and step
 proofs read ``nb_ram_1r1w`` and ``nb_trk_req_store`` as well. At the proof
-size the request store has two rows, and no proved property reads it.
+size the request store has two rows, and no proved property reads it. The
+planted fault in the CompAck check (``formal/faults/ack_ignored.patch``)
+names the old record in its context, so it is made again against the new
+``nb_trackers``.
 ``tb_trackers`` checks ``trk_pipe_rec_p1`` in the cycle after each grant or
 allocation it drives.
 
