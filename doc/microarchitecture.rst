@@ -359,6 +359,9 @@ operand store  read    load of the modify slot       MSHR the slot loads        
 Every MSHR allocation writes both arrays (core requests, I/O line operations
 and maintenance line passes). The operand row is zero for anything but an
 atomic. No row is read before its tracker's allocation has written it.
+Because P0 issues one operation per cycle, the request store sees a read or
+a write in a cycle but never both. The operand store can see both, on two
+different rows, when an MSHR is taken while the modify slot loads another.
 
 Read cycles
 ^^^^^^^^^^^
