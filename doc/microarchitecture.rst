@@ -392,11 +392,11 @@ The pipe's record (``trk_pipe_rec_p1``, ``nb_pipe_rec_t``) is put together in
 ``nb_trk_req_store`` at P1. ``op``, ``core`` and ``txn`` come from the table by
 the P1 tracker ID. The rest depends on what the P1 operation holds:
 
-* an MSHR granted a pass at P0 takes the request store's row;
-* an MSHR taken at P0 for its first pass takes ``p1_req_q``;
-* a WBB takes its flops, with ``stash``, ``maint_inval`` and the two atomic
-  bits zero;
-* an operation without a tracker (set/way, scrub) gets zeros.
+* An MSHR granted a pass at P0 takes the request store's row.
+* An MSHR taken at P0 for its first pass takes ``p1_req_q``.
+* A WBB takes its flops, with ``stash``, ``maint_inval`` and the two atomic
+  bits zero.
+* An operation without a tracker (set/way, scrub) gets zeros.
 
 For an MSHR, ``cls``, ``dead`` and ``dirty`` are zero and ``maint`` is
 ``op`` = ``NB_OP_MAINT_LINE``. The request store is under 4,096 bits, so
