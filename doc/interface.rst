@@ -1852,7 +1852,7 @@ the slice, not in an L2.
      - An address that is not a multiple of the size gets RSP
        ``NB_RSP_ERROR`` and has no other effect (no log, no snoop). A
        reserved ``amo_op`` gets RSP ``NB_RSP_ERROR`` and is logged as a
-       protocol error.
+       protocol error, also when its address is misaligned.
    * - Snoops
      - SnpInvalidate to every core in presence, the requester included
    * - SF

@@ -307,14 +307,20 @@ Field                               Bits  Kept in               Readers, cycle
 ``maint``                           1     flops, WBBs           P1 record. For an MSHR it is ``op`` =
                                                                 ``NB_OP_MAINT_LINE`` and is not stored
 ``maint_inval``                     1     request store         P1 record (maintenance line pass)
-``cleanup_core``                    4     flops, MSHRs          P1 record of a cleanup pass. Written by a
-                                                                SnpShared answer, never at allocation
+``cleanup_core``                    4     flops, MSHRs          P1 record of a cleanup pass. Cleared when
+                                                                the MSHR is taken, written by a SnpShared
+                                                                answered without ``final_shared``
 ==================================  ====  ====================  ===========================================
 
-The arbiter makes two new bits at P0: ``amo_reserved`` (a reserved
-``amo_op``, or a REQ with a reserved ``op``) and ``amo_misaligned`` (the
-address is not a multiple of the size). Both go into the request store, so
-P4 decides an atomic's error answer without the operand store.
+The arbiter makes two new bits at P0. ``amo_reserved`` is set for a REQ
+with a reserved ``op``, and for an atomic with a reserved ``amo_op``.
+``amo_misaligned`` is set for an atomic whose address is not a multiple of
+its size. A read or an Upgrade leaves its ``amo_*`` fields and address bits
+[5:0] undefined, so both bits are zero for it, and for every I/O and
+maintenance row. Both go into the request store, so P4 decides an atomic's
+error answer without the operand store. An atomic that is both misaligned
+and reserved is answered with ``NB_RSP_ERROR`` and logged, because
+``amo_reserved`` alone sets ``log_protocol``.
 
 The fields that stay in flops do so for one of these reasons:
 
@@ -351,13 +357,22 @@ Array          Port    Enable                        Address                    
 request store  write   ``arb_trk_alloc_p0``          ``arb_trk_alloc_id_p0``     P0 of every MSHR taken
 request store  read    ``arb_trk_pass_grant_p0``     ``arb_trk_pass_id_p0``      P0, row registered for P1
                        with an MSHR ID
-operand store  write   ``arb_mod_alloc_p0``          ``arb_mod_alloc_id_p0``     P0 of every MSHR taken
+operand store  write   ``arb_mod_alloc_p0``,         ``arb_mod_alloc_id_p0``,    P1 of every MSHR taken
+                       registered at P0              registered at P0
 operand store  read    load of the modify slot       MSHR the slot loads         load cycle L, row captured
                                                                                  at the end of L+1
 =============  ======  ============================  ==========================  ==========================
 
 Every MSHR allocation writes both arrays (core requests, I/O line operations
-and maintenance line passes). The operand row is zero for anything but an
+and maintenance line passes), because ``arb_trk_alloc_p0`` is asserted for
+all three. A store that skipped I/O or maintenance rows would hand a later
+pass the row of the MSHR's previous owner: MSHR 4 last held a ReadUnique of
+partition 2, is taken by a stash I/O write of partition 9, and its data pass
+would then read partition 2 without stash and write in place or to memory
+instead of allocating. The operand store's write is registered once in
+``u_modify`` and reaches the macro at P1, because ``arb_mod_alloc_p0`` is a
+late P0 result and the macro sits in another unit. Its row is first read
+after the MSHR's first plan at P4, so the extra cycle is never seen. The operand row is zero for anything but an
 atomic. No row is read before its tracker's allocation has written it.
 Because P0 issues one operation per cycle, the request store sees a read or
 a write in a cycle but never both. The operand store can see both, on two
@@ -385,7 +400,9 @@ DAT header load             DAT slot pick             table flops (``core``, ``t
 RSP load                    RSP slot pick             table flops, registered in the RSP slot
 CompAck check               ``ing_trk_ack.trk``       ``core`` flops, same cycle
 MSHR quotas                 all, every cycle          ``core`` and ``of_core`` flops
-reserved-atomic log line    P4                        line of the P4 pass (``pipe_io_line_p4``)
+reserved-atomic log line    P4                        line of the P4 pass (``pipe_io_line_p4``), taken
+                                                      into the I/O port's pending error in the cycle of
+                                                      the plan with ``log_protocol``
 ==========================  ========================  ==================================================
 
 The pipe's record (``trk_pipe_rec_p1``, ``nb_pipe_rec_t``) is put together in
@@ -425,8 +442,13 @@ L+2    9 issues its beat                  row 9                  row 5          
 L+3                                       row 9                  row 9           MSHR 9
 =====  =================================  =====================  ==============  ============
 
-An I/O write's merged beats pass the ALU with the reserved operation, which
-leaves the beat unchanged whatever ``operand_q`` holds. The atomic's old value
+The slot's ``kind`` picks the ALU operation. An atomic takes ``amo_op`` from
+``operand_q``, and an I/O write's merged beats take the reserved code 7,
+which leaves the beat unchanged whatever ``operand_q`` holds (an I/O row is
+all zeros, which would read as ``NB_AMO_ADD``). The capture above relies on
+the store's read register holding between reads. The wrapper's simulation
+model loads it only when ``re`` is set, and the ``fakeregfile_64x64`` macros
+(LEF and Liberty in the ASAP7 platform) hold their output between reads. The atomic's old value
 still goes to ``u_old_ram``, and its DAT is read from there, as described in
 `Atomics and I/O`_.
 
@@ -562,7 +584,9 @@ Signal                          Type                   From, to     Meaning
 ``trk_mod_payload[48]``         nb_mod_ctl_t (9)       trk,modify   kind, full, poison, beat and I/O slot (replaces
                                                                     ``nb_mod_req_t``, 146 bits)
 ``trk_io_line[48]``             removed                trk,io       replaced by ``pipe_io_line_p4``
-``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, logged with a reserved atomic
+``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, valid with
+                                                                    ``pipe_trk_upd_valid_p4``, registered by the I/O
+                                                                    port with a ``log_protocol`` plan
 ==============================  =====================  ===========  ==================================================
 
 =================  ======  =========================================================================
@@ -598,9 +622,11 @@ Change                                                                          
 ``amo_q`` leaves the table (48 rows of 138 bits)                                    -6,624
 table records, 80 rows of 76 bits, become 48 MSHR rows of 62 and 32 WBB rows of 66  -992
 request store, flops inside the wrapper                                             +384
+``p1_req_q`` and the request store's read register                                  +16
+operand store write register (valid, MSHR, 137-bit row)                             +144
 modify slot and read register narrowed, ``operand_q`` added                         -137
 pipe record registers at P2, P3 and P4                                              -546
-total                                                                               -7,915
+total                                                                               -7,755
 ==================================================================================  ========
 
 The operand store adds three register-file macros. The P2 to P4 row counts
@@ -610,10 +636,15 @@ while ``nb_decide`` keeps its whole record port.
 Checks
 ^^^^^^
 
-The tracker checker keeps its own copy of every allocation record, taken
-from the three allocation ports, and asserts that ``trk_pipe_rec_p1`` matches
-it for every operation that holds a tracker at P1. It also asserts that the
-request store is read only for a busy MSHR with a pass request. The modify
+A checker bound to the tracker file (``nb_trk_rec_chk``) keeps its own copy
+of every allocation record, taken from the three allocation ports, and
+asserts that ``trk_pipe_rec_p1`` matches it for every operation that holds a
+tracker at P1. Its copy of ``cleanup_core`` is cleared at allocation and
+follows the SnpShared answers that the table accepts, since no allocation
+port carries it. It also asserts that the request store is written for every
+MSHR whose busy bit rises, that it is read only for a busy MSHR with a pass
+request, and that ``amo_reserved`` and ``amo_misaligned`` are set only in
+atomic rows (``op`` ``NB_OP_ATOMIC``). The modify
 checker keeps a copy of ``arb_mod_args_p0`` per MSHR and asserts that ALU
 stage 1 sees the operands of the MSHR it runs, and that the operand store is
 read only on a slot load. The checkers take ``op``, ``core`` and ``of_core``
@@ -627,7 +658,12 @@ planted fault in the CompAck check (``formal/faults/ack_ignored.patch``)
 names the old record in its context, so it is made again against the new
 ``nb_trackers``.
 ``tb_trackers`` checks ``trk_pipe_rec_p1`` in the cycle after each grant or
-allocation it drives.
+allocation it drives. A top-level run of ``top_random_16core`` with
+``+req_noise`` makes every L2 model fill the ``amo_*`` fields and address
+bits [5:0] of its reads and Upgrades with random values, and any error
+answer to them fails the test. ``top_amo_reserved_log`` sends a reserved
+atomic on one line and, in the next cycles, reads of other lines, and
+checks the line in the first-error record.
 
 Pipeline
 --------
@@ -973,7 +1009,8 @@ Signal                          Type                   From, to     Meaning
 ``trk_arb_core_busy[16]``       logic                  trk,arb      core holds at least one MSHR
 ``trk_arb_spare_avail``         logic                  trk,arb      a WBB is free for a spare
 ``trk_arb_spare_id``            nb_trk_t               trk,arb      highest free WBB
-``arb_trk_alloc_p0``            logic                  arb,trk      MSHR taken for a core request
+``arb_trk_alloc_p0``            logic                  arb,trk      MSHR taken for a core request, an I/O line
+                                                                    operation or a maintenance line pass
 ``arb_trk_alloc_id_p0``         nb_trk_t               arb,trk
 ``arb_trk_alloc_rec_p0``        nb_trk_rec_t           arb,trk
 ``arb_trk_spare_take_p0``       logic                  arb,trk      spare WBB reserved
