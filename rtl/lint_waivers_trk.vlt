@@ -29,3 +29,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_table.sv" -match "*'p4_plan'*"
 lint_off -rule SYNCASYNCNET -file "*/nb_trackers.sv" -match "*rst_n*"
 // The checker reads only the fields of broadcast structs that its properties need.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_trackers_chk.sv"
+// Allocation records carry every field. The table keeps the view of its kind of tracker, and the request store takes the rest of an MSHR's.
+lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_table.sv" -match "*'arb_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_table.sv" -match "*'ing_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_table.sv" -match "*'p4_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_req_store.sv" -match "*'arb_trk_alloc_rec_p0'*"
+// Only MSHRs are taken at P0, so the top bit of the tracker ID is always zero there.
+lint_off -rule UNUSEDSIGNAL -file "*/nb_trk_req_store.sv" -match "*'arb_trk_alloc_id_p0'*"

@@ -15,10 +15,15 @@ module nb_amo_modify
 
     // Trackers
     input  nb_io_mshr_vec_t trk_mod_want,
-    input  nb_mod_req_t     trk_mod_payload   [NB_MSHRS],
+    input  nb_mod_ctl_t     trk_mod_payload   [NB_MSHRS],
     output nb_io_mshr_vec_t mod_trk_load,
     output logic            mod_trk_done_valid,
     output nb_trk_t         mod_trk_done_id,
+
+    // Operand rows of the MSHRs the arbiter takes
+    input logic                 arb_mod_alloc_p0,
+    input logic [NB_MSHR_W-1:0] arb_mod_alloc_id_p0,
+    input nb_amo_args_t         arb_mod_args_p0,
 
     // Line buffer
     output logic         alu_lb_rd_valid,
@@ -48,7 +53,7 @@ module nb_amo_modify
     input  nb_lb_rdata_t lb_amo_rdata
 );
 
-  localparam int unsigned ReqW = $bits(nb_mod_req_t);
+  localparam int unsigned ReqW = $bits(nb_mod_ctl_t);
   localparam int unsigned FifoDepth = 4;
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
   localparam int unsigned OldW = 64 + 1;
@@ -75,7 +80,7 @@ module nb_amo_modify
   logic                                 slot_valid;
   nb_trk_t                              slot_id;
   logic        [    ReqW-1:0]           slot_bits;
-  nb_mod_req_t                          slot_req;
+  nb_mod_ctl_t                          slot_req;
   logic                                 slot_ready;
 
   always_comb begin
@@ -97,7 +102,20 @@ module nb_amo_modify
       .load   (mod_trk_load)
   );
 
-  assign slot_req = nb_mod_req_t'(slot_bits);
+  assign slot_req = nb_mod_ctl_t'(slot_bits);
+
+  // The load also reads the MSHR's operands, which are ready for ALU stage 1
+  nb_amo_args_t operands;
+
+  nb_amo_operands u_operand_ram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .arb_mod_alloc_p0   (arb_mod_alloc_p0),
+      .arb_mod_alloc_id_p0(arb_mod_alloc_id_p0),
+      .arb_mod_args_p0    (arb_mod_args_p0),
+      .load               (mod_trk_load),
+      .operands           (operands)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat reads. A read is issued only with room held for its result, so the
@@ -115,7 +133,7 @@ module nb_amo_modify
   logic slot_full;
 
   assign slot_full  = (slot_req.kind == NB_MOD_MERGE) && slot_req.full;
-  assign issue_beat = (slot_req.kind == NB_MOD_MERGE) ? merge_beat_q : slot_req.offset[5];
+  assign issue_beat = (slot_req.kind == NB_MOD_MERGE) ? merge_beat_q : slot_req.beat;
   assign issue_last = (slot_req.kind == NB_MOD_ATOMIC) || merge_beat_q;
 
   assign alu_lb_rd_valid = slot_valid && !slot_full && (held_q != CountW'(FifoDepth));
@@ -147,7 +165,7 @@ module nb_amo_modify
 
   logic        read_valid_q;
   nb_mod_tag_t read_tag_q;
-  nb_mod_req_t read_req_q;
+  nb_mod_ctl_t read_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,11 +212,8 @@ module nb_amo_modify
   // Merged beats ride through the ALU with the reserved operation, which puts
   // the old word back, so both kinds share one latency and one order
   always_comb begin
-    alu_args.op      = read_tag_q.atomic ? read_req_q.amo_op : nb_amo_op_e'(3'd7);
-    alu_args.dword   = read_req_q.amo_dword;
-    alu_args.offset  = read_req_q.offset[4:0];
-    alu_args.operand = read_req_q.amo_operand;
-    alu_args.compare = read_req_q.amo_compare;
+    alu_args    = operands;
+    alu_args.op = read_tag_q.atomic ? operands.op : nb_amo_op_e'(3'd7);
   end
 
   logic            alu_out_valid;

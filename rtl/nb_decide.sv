@@ -17,7 +17,7 @@ module nb_decide
 ) (
   input  logic                  valid,
   input  nb_pipe_op_t           op,
-  input  nb_trk_rec_t           rec,
+  input  nb_pipe_rec_t          rec,
   input  logic                  fwd,
   input  nb_trk_t               fwd_wbb,
   input  nb_tag_look_t          look,
@@ -327,8 +327,8 @@ module nb_decide
   assign is_amo         = (op.op == NB_OP_ATOMIC);
   assign is_io_write    = (op.op == NB_OP_IO_WRITE);
   assign is_io_read     = (op.op == NB_OP_IO_READ);
-  assign amo_reserved   = is_amo && nb_amo_reserved(rec.amo_op);
-  assign amo_error      = is_amo && (amo_reserved || nb_amo_misaligned(rec.amo_dword, rec.offset));
+  assign amo_reserved   = is_amo && rec.amo_reserved;
+  assign amo_error      = is_amo && (amo_reserved || rec.amo_misaligned);
   assign is_rmw         = (is_amo && !amo_error) || is_io_write;
   assign sf_excl        = look.sf_hit && sf_row[look.sf_way].excl;
   assign rmw_full       = is_io_write && nb_io_txn_full(rec.txn);

@@ -209,7 +209,6 @@ module nb_ingress
     ing_trk_wbb_rec.cls    = l2_slice_wb_msg.cls;
     ing_trk_wbb_rec.dead   = l2_slice_wb_msg.dead;
     ing_trk_wbb_rec.dirty  = l2_slice_wb_msg.dirty && !wb_is_notice;
-    ing_trk_wbb_rec.poison = l2_slice_wb_msg.poison && !wb_is_notice;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -57,16 +57,12 @@ package nb_io_pkg;
   } nb_mod_kind_e;
 
   typedef struct packed {
-    nb_mod_kind_e                kind;
-    logic                        full;
-    logic                        force_poison;
-    logic [NB_LINE_OFFSET_W-1:0] offset;
-    nb_amo_op_e                  amo_op;
-    logic                        amo_dword;
-    logic [63:0]                 amo_operand;
-    logic [63:0]                 amo_compare;
-    nb_io_slot_t                 slot;
-  } nb_mod_req_t;
+    nb_mod_kind_e kind;
+    logic         full;
+    logic         force_poison;
+    logic         beat;
+    nb_io_slot_t  slot;
+  } nb_mod_ctl_t;
 
   // Operands of one atomic, as the ALU sees them
   typedef struct packed {

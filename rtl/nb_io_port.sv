@@ -61,13 +61,13 @@ module nb_io_port
     input  logic          pipe_trk_upd_valid_p4,
     input  nb_trk_t       pipe_trk_upd_id_p4,
     input  nb_trk_plan_t  pipe_trk_upd_plan_p4,
+    input  nb_line_addr_t pipe_io_line_p4,
 
     // Trackers
     input  nb_io_mshr_vec_t trk_io_ready,
     input  nb_io_mshr_vec_t trk_io_poison,
     output nb_io_mshr_vec_t io_trk_done,
     input  nb_io_mshr_vec_t trk_io_retire,
-    input  nb_line_addr_t   trk_io_line  [NB_MSHRS],
 
     // Line buffer reads
     output logic         io_lb_rd_valid,
@@ -258,11 +258,10 @@ module nb_io_port
 
   assign io_mod_rd_line = nb_io_wline_t'(stage_rdata);
 
-  // A reserved atomic operation is logged when its error answer is planned
-  assign amo_err_valid = pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.log_protocol;
-  assign amo_err_line = nb_is_mshr(
-      pipe_trk_upd_id_p4
-  ) ? trk_io_line[pipe_trk_upd_id_p4[NB_MSHR_W-1:0]] : '0;
+  // A reserved atomic operation is logged when its error answer is planned,
+  // with the line of that same P4 pass
+  assign amo_err_valid  = pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.log_protocol;
+  assign amo_err_line   = pipe_io_line_p4;
 
   nb_io_err u_err (
       .clk             (clk),

@@ -51,6 +51,11 @@ module nb_issue_arb
   output logic         arb_trk_spare_take_p0,
   output nb_trk_t      arb_trk_spare_id_p0,
 
+  // Operand store of the modify step
+  output logic                 arb_mod_alloc_p0,
+  output logic [NB_MSHR_W-1:0] arb_mod_alloc_id_p0,
+  output nb_amo_args_t         arb_mod_args_p0,
+
   // Pipe
   output logic          arb_pipe_valid_p0,
   output nb_pipe_op_t   arb_pipe_op_p0,
@@ -334,23 +339,31 @@ module nb_issue_arb
 
   assign arb_trk_alloc_p0    = issue_core || issue_io || issue_ms_line;
   assign arb_trk_alloc_id_p0 = nb_trk_t'(mshr_pick);
+
+  // The error flags of an atomic are judged here, so that P4 needs none of
+  // its operands. A read or an Upgrade leaves the atomic fields and the low
+  // address bits undefined, and a reserved REQ op is answered like a
+  // reserved atomic operation.
+  logic core_amo;
+  logic core_op_reserved;
+
+  assign core_amo         = req_to_pipe_op(core_msg.op) == NB_OP_ATOMIC;
+  assign core_op_reserved = core_msg.op > NB_REQ_ATOMIC;
+
   always_comb begin
-    arb_trk_alloc_rec_p0             = '0;
-    arb_trk_alloc_rec_p0.op          = req_to_pipe_op(core_msg.op);
-    arb_trk_alloc_rec_p0.src         = NB_SRC_CORE;
-    arb_trk_alloc_rec_p0.core        = core_msg.core;
-    arb_trk_alloc_rec_p0.txn         = core_msg.txn;
-    arb_trk_alloc_rec_p0.line        = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-    arb_trk_alloc_rec_p0.offset      = core_msg.addr[NB_LINE_OFFSET_W-1:0];
-    arb_trk_alloc_rec_p0.part        = core_msg.part;
-    arb_trk_alloc_rec_p0.amo_op      = core_msg.amo_op;
-    arb_trk_alloc_rec_p0.amo_dword   = core_msg.amo_dword;
-    arb_trk_alloc_rec_p0.amo_operand = core_msg.amo_operand;
-    arb_trk_alloc_rec_p0.amo_compare = core_msg.amo_compare;
-    // A reserved REQ op is answered like a reserved atomic operation
-    if (core_msg.op > NB_REQ_ATOMIC) begin
-      arb_trk_alloc_rec_p0.amo_op = nb_amo_op_e'(3'd7);
-    end
+    arb_trk_alloc_rec_p0                = '0;
+    arb_trk_alloc_rec_p0.op             = req_to_pipe_op(core_msg.op);
+    arb_trk_alloc_rec_p0.src            = NB_SRC_CORE;
+    arb_trk_alloc_rec_p0.core           = core_msg.core;
+    arb_trk_alloc_rec_p0.txn            = core_msg.txn;
+    arb_trk_alloc_rec_p0.line           = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+    arb_trk_alloc_rec_p0.part           = core_msg.part;
+    arb_trk_alloc_rec_p0.amo_reserved   = core_op_reserved ||
+                                          (core_amo && nb_amo_reserved(core_msg.amo_op));
+    arb_trk_alloc_rec_p0.amo_misaligned = core_amo && nb_amo_misaligned(
+        core_msg.amo_dword, core_msg.addr[NB_LINE_OFFSET_W-1:0]
+    );
+    arb_trk_alloc_rec_p0.amo_beat       = core_amo && core_msg.addr[NB_LINE_OFFSET_W-1];
     if (issue_io) begin
       arb_trk_alloc_rec_p0       = '0;
       arb_trk_alloc_rec_p0.op    = io_arb_op.op;
@@ -367,6 +380,21 @@ module nb_issue_arb
       arb_trk_alloc_rec_p0.line        = ms_pass.line;
       arb_trk_alloc_rec_p0.maint       = 1'b1;
       arb_trk_alloc_rec_p0.maint_inval = ms_pass.inval;
+    end
+  end
+
+  // Operand row of every MSHR taken, zero unless it is an atomic
+  assign arb_mod_alloc_p0    = arb_trk_alloc_p0;
+  assign arb_mod_alloc_id_p0 = mshr_pick;
+
+  always_comb begin
+    arb_mod_args_p0 = '0;
+    if (issue_core && core_amo) begin
+      arb_mod_args_p0.op      = core_op_reserved ? nb_amo_op_e'(3'd7) : core_msg.amo_op;
+      arb_mod_args_p0.dword   = core_msg.amo_dword;
+      arb_mod_args_p0.offset  = core_msg.addr[4:0];
+      arb_mod_args_p0.operand = core_msg.amo_operand;
+      arb_mod_args_p0.compare = core_msg.amo_compare;
     end
   end
 

@@ -39,6 +39,7 @@ rtl/nb_trk_alloc.sv
 rtl/nb_trk_table.sv
 rtl/nb_trk_complete.sv
 rtl/nb_trk_errors.sv
+rtl/nb_trk_req_store.sv
 rtl/nb_snoop_engine.sv
 rtl/nb_trackers.sv
 rtl/nb_mem_fifo.sv
@@ -49,6 +50,7 @@ rtl/nb_mem_port.sv
 rtl/nb_egress.sv
 rtl/nb_ingress.sv
 rtl/nb_amo_alu.sv
+rtl/nb_amo_operands.sv
 rtl/nb_amo_modify.sv
 rtl/nb_io_wr.sv
 rtl/nb_io_rd.sv

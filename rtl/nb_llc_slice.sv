@@ -199,6 +199,9 @@ module nb_llc_slice
   nb_trk_rec_t  arb_trk_alloc_rec_p0;
   logic         arb_trk_spare_take_p0;
   nb_trk_t      arb_trk_spare_id_p0;
+  logic         arb_mod_alloc_p0;
+  logic [NB_MSHR_W-1:0] arb_mod_alloc_id_p0;
+  nb_amo_args_t arb_mod_args_p0;
 
   // Pipe and trackers
   logic         pipe_trk_cam_valid_p1;
@@ -208,8 +211,7 @@ module nb_llc_slice
   nb_trk_t      trk_pipe_cam_tail_p1;
   logic         trk_pipe_cam_fwd_p1;
   logic         trk_pipe_stale_p1;
-  nb_trk_t      pipe_trk_rec_id;
-  nb_trk_rec_t  trk_pipe_rec;
+  nb_pipe_rec_t trk_pipe_rec_p1;
   nb_trk_own_t  trk_pipe_own[NB_TRACKERS];
   logic         pipe_trk_upd_valid_p4;
   nb_trk_t      pipe_trk_upd_id_p4;
@@ -220,6 +222,7 @@ module nb_llc_slice
   nb_trk_plan_t pipe_trk_alloc_plan_p4;
   logic         pipe_trk_spare_free_p4;
   nb_trk_t      pipe_trk_spare_free_id_p4;
+  nb_line_addr_t pipe_io_line_p4;
 
   // Data movement
   logic         pipe_dat_req_valid_p4[2];
@@ -338,7 +341,7 @@ module nb_llc_slice
   logic            arb_io_issue_p0;
   nb_trk_t         arb_io_mshr_p0;
   nb_io_mshr_vec_t trk_mod_want;
-  nb_mod_req_t     trk_mod_payload[NB_MSHRS];
+  nb_mod_ctl_t     trk_mod_payload[NB_MSHRS];
   nb_io_mshr_vec_t mod_trk_load;
   logic            mod_trk_done_valid;
   nb_trk_t         mod_trk_done_id;
@@ -346,7 +349,6 @@ module nb_llc_slice
   nb_io_mshr_vec_t trk_io_poison;
   nb_io_mshr_vec_t io_trk_done;
   nb_io_mshr_vec_t trk_io_retire;
-  nb_line_addr_t   trk_io_line    [NB_MSHRS];
   logic            alu_lb_rd_valid;
   logic            lb_alu_rd_ready;
   nb_lb_rd_t       alu_lb_rd;
@@ -475,6 +477,9 @@ module nb_llc_slice
     .arb_trk_alloc_rec_p0     (arb_trk_alloc_rec_p0),
     .arb_trk_spare_take_p0    (arb_trk_spare_take_p0),
     .arb_trk_spare_id_p0      (arb_trk_spare_id_p0),
+    .arb_mod_alloc_p0         (arb_mod_alloc_p0),
+    .arb_mod_alloc_id_p0      (arb_mod_alloc_id_p0),
+    .arb_mod_args_p0          (arb_mod_args_p0),
     .arb_pipe_valid_p0        (arb_pipe_valid_p0),
     .arb_pipe_op_p0           (arb_pipe_op_p0),
     .pipe_arb_port_busy       (pipe_arb_port_busy),
@@ -695,8 +700,7 @@ module nb_llc_slice
     .trk_pipe_cam_tail_p1     (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1      (trk_pipe_cam_fwd_p1),
     .trk_pipe_stale_p1        (trk_pipe_stale_p1),
-    .pipe_trk_rec_id          (pipe_trk_rec_id),
-    .trk_pipe_rec             (trk_pipe_rec),
+    .trk_pipe_rec_p1          (trk_pipe_rec_p1),
     .trk_pipe_own             (trk_pipe_own),
     .pipe_trk_upd_valid_p4    (pipe_trk_upd_valid_p4),
     .pipe_trk_upd_id_p4       (pipe_trk_upd_id_p4),
@@ -707,6 +711,7 @@ module nb_llc_slice
     .pipe_trk_alloc_plan_p4   (pipe_trk_alloc_plan_p4),
     .pipe_trk_spare_free_p4   (pipe_trk_spare_free_p4),
     .pipe_trk_spare_free_id_p4(pipe_trk_spare_free_id_p4),
+    .pipe_io_line_p4          (pipe_io_line_p4),
     .pipe_dat_req_valid_p4    (pipe_dat_req_valid_p4),
     .pipe_dat_req_p4          (pipe_dat_req_p4),
     .pipe_reg_err_valid_p4    (pipe_reg_err_valid_p4),
@@ -770,8 +775,7 @@ module nb_llc_slice
     .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
     .trk_pipe_stale_p1         (trk_pipe_stale_p1),
-    .pipe_trk_rec_id           (pipe_trk_rec_id),
-    .trk_pipe_rec              (trk_pipe_rec),
+    .trk_pipe_rec_p1           (trk_pipe_rec_p1),
     .trk_pipe_own              (trk_pipe_own),
     .pipe_trk_upd_valid_p4     (pipe_trk_upd_valid_p4),
     .pipe_trk_upd_id_p4        (pipe_trk_upd_id_p4),
@@ -823,8 +827,7 @@ module nb_llc_slice
     .trk_io_ready              (trk_io_ready),
     .trk_io_poison             (trk_io_poison),
     .io_trk_done               (io_trk_done),
-    .trk_io_retire             (trk_io_retire),
-    .trk_io_line               (trk_io_line)
+    .trk_io_retire             (trk_io_retire)
   );
 
   // ---------------------------------------------------------------------------
@@ -926,6 +929,9 @@ module nb_llc_slice
     .mod_trk_load      (mod_trk_load),
     .mod_trk_done_valid(mod_trk_done_valid),
     .mod_trk_done_id   (mod_trk_done_id),
+    .arb_mod_alloc_p0  (arb_mod_alloc_p0),
+    .arb_mod_alloc_id_p0(arb_mod_alloc_id_p0),
+    .arb_mod_args_p0   (arb_mod_args_p0),
     .alu_lb_rd_valid   (alu_lb_rd_valid),
     .lb_alu_rd_ready   (lb_alu_rd_ready),
     .alu_lb_rd         (alu_lb_rd),
@@ -998,11 +1004,11 @@ module nb_llc_slice
     .pipe_trk_upd_valid_p4(pipe_trk_upd_valid_p4),
     .pipe_trk_upd_id_p4   (pipe_trk_upd_id_p4),
     .pipe_trk_upd_plan_p4 (pipe_trk_upd_plan_p4),
+    .pipe_io_line_p4      (pipe_io_line_p4),
     .trk_io_ready         (trk_io_ready),
     .trk_io_poison        (trk_io_poison),
     .io_trk_done          (io_trk_done),
     .trk_io_retire        (trk_io_retire),
-    .trk_io_line          (trk_io_line),
     .io_lb_rd_valid       (io_lb_rd_valid),
     .lb_io_rd_ready       (lb_io_rd_ready),
     .io_lb_rd             (io_lb_rd),

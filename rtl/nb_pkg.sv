@@ -299,28 +299,43 @@ package nb_pkg;
     NB_P1_SQUASH  = 2'd2
   } nb_p1_outcome_e;
 
-  // Request record of a tracker
+  // Request record of a tracker, as the allocation ports write it. The
+  // atomic's operands go to the modify step's operand store instead, and
+  // P4 judges an atomic's error answer from the two flags alone.
   typedef struct packed {
     nb_pipe_opcode_e op;
     nb_op_source_e   src;
     nb_core_t        core;
     nb_txn_t         txn;
     nb_line_addr_t   line;
-    logic [NB_LINE_OFFSET_W-1:0] offset;
     nb_part_t        part;
     nb_class_e       cls;
     logic            dead;
     logic            dirty;
-    logic            poison;
-    nb_amo_op_e      amo_op;
-    logic            amo_dword;
-    logic [63:0]     amo_operand;
-    logic [63:0]     amo_compare;
     logic            stash;
     logic            maint;
     logic            maint_inval;
-    nb_core_t        cleanup_core;
+    logic            amo_reserved;
+    logic            amo_misaligned;
+    logic            amo_beat;
   } nb_trk_rec_t;
+
+  // What the pipe reads of the record of its P1 operation
+  typedef struct packed {
+    nb_pipe_opcode_e op;
+    nb_core_t        core;
+    nb_txn_t         txn;
+    nb_part_t        part;
+    nb_class_e       cls;
+    logic            dead;
+    logic            dirty;
+    logic            stash;
+    logic            maint;
+    logic            maint_inval;
+    logic            amo_reserved;
+    logic            amo_misaligned;
+    nb_core_t        cleanup_core;
+  } nb_pipe_rec_t;
 
   // Work that a pass leaves for its tracker. The tracker completes it after
   // the pass: snoops, data arrival, DAT, RSP, memory write, second pass.

@@ -38,8 +38,7 @@ module nb_tag_pipe
   input  nb_trk_t       trk_pipe_cam_tail_p1,
   input  logic          trk_pipe_cam_fwd_p1,
   input  logic          trk_pipe_stale_p1,
-  output nb_trk_t       pipe_trk_rec_id,
-  input  nb_trk_rec_t   trk_pipe_rec,
+  input  nb_pipe_rec_t  trk_pipe_rec_p1,
   input  nb_trk_own_t   trk_pipe_own             [NB_TRACKERS],
   output logic          pipe_trk_upd_valid_p4,
   output nb_trk_t       pipe_trk_upd_id_p4,
@@ -50,6 +49,7 @@ module nb_tag_pipe
   output nb_trk_plan_t  pipe_trk_alloc_plan_p4,
   output logic          pipe_trk_spare_free_p4,
   output nb_trk_t       pipe_trk_spare_free_id_p4,
+  output nb_line_addr_t pipe_io_line_p4,
 
   // Data banks
   output logic         pipe_dat_req_valid_p4[2],
@@ -131,7 +131,7 @@ module nb_tag_pipe
 
   logic                       p2_valid_q;
   nb_pipe_op_t                p2_op_q;
-  nb_trk_rec_t                p2_rec_q;
+  nb_pipe_rec_t               p2_rec_q;
   logic                       p2_fwd_q;
   nb_trk_t                    p2_fwd_wbb_q;
   llc_bits_t                  p2_llc_bits_q;
@@ -139,7 +139,7 @@ module nb_tag_pipe
 
   logic                       p3_valid_q;
   nb_pipe_op_t                p3_op_q;
-  nb_trk_rec_t                p3_rec_q;
+  nb_pipe_rec_t               p3_rec_q;
   logic                       p3_fwd_q;
   nb_trk_t                    p3_fwd_wbb_q;
   nb_llc_row_t                p3_llc_q;
@@ -155,7 +155,7 @@ module nb_tag_pipe
 
   logic                       p4_valid_q;
   nb_pipe_op_t                p4_op_q;
-  nb_trk_rec_t                p4_rec_q;
+  nb_pipe_rec_t               p4_rec_q;
   logic                       p4_fwd_q;
   nb_trk_t                    p4_fwd_wbb_q;
   nb_llc_row_t                p4_llc_q;
@@ -304,7 +304,6 @@ module nb_tag_pipe
   assign pipe_trk_cam_valid_p1 = p1_cam_check;
   assign pipe_trk_cam_line_p1 = p1_op_q.line;
   assign pipe_trk_cam_id_p1 = p1_op_q.trk;
-  assign pipe_trk_rec_id = p1_op_q.trk;
 
   assign pipe_all_p1_valid = p1_valid_q;
 
@@ -328,7 +327,7 @@ module nb_tag_pipe
   always_ff @(posedge clk) begin
     if (p1_proceed) begin
       p2_op_q       <= p1_op_q;
-      p2_rec_q      <= trk_pipe_rec;
+      p2_rec_q      <= trk_pipe_rec_p1;
       p2_fwd_q      <= p1_fwd;
       p2_fwd_wbb_q  <= trk_pipe_cam_tail_p1;
       p2_llc_bits_q <= llc_rdata[nb_bank_of(p1_op_q.line)];
@@ -633,6 +632,7 @@ module nb_tag_pipe
   assign pipe_trk_upd_id_p4        = p4_op_q.trk;
   assign pipe_trk_alloc_id_p4      = p4_op_q.spare_wbb;
   assign pipe_trk_spare_free_id_p4 = p4_op_q.spare_wbb;
+  assign pipe_io_line_p4           = p4_op_q.line;
   assign pipe_arb_credit_bank_p4   = nb_bank_of(p4_op_q.line);
 
   // SF rotating pointers

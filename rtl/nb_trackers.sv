@@ -1,10 +1,12 @@
 // Tracker file: 48 MSHRs, 32 WBBs, the hazard CAM, chains and completion
 //
-// The tracker table holds every tracker's record, its plan's pending work and
-// its place in the chain of its line. This module turns the unit interfaces
-// into per-tracker events, links and wakes chains, retires one MSHR and one
-// WBB per cycle, and hands the requests of all trackers to registered
-// round-robin slots. The snoop engine sends the SNPs of all plans.
+// The tracker table holds the record fields that control reads every cycle,
+// each tracker's pending work and its place in the chain of its line. The
+// rest of an MSHR's request waits in the request store, and an atomic's
+// operands in the modify step's operand store. This module turns the unit
+// interfaces into per-tracker events, links and wakes chains, retires one
+// MSHR and one WBB per cycle, and hands the requests of all trackers to
+// registered round-robin slots. The snoop engine sends the SNPs of all plans.
 
 module nb_trackers
   import nb_pkg::*;
@@ -56,8 +58,7 @@ module nb_trackers
     output nb_trk_t       trk_pipe_cam_tail_p1,
     output logic          trk_pipe_cam_fwd_p1,
     output logic          trk_pipe_stale_p1,
-    input  nb_trk_t       pipe_trk_rec_id,
-    output nb_trk_rec_t   trk_pipe_rec,
+    output nb_pipe_rec_t  trk_pipe_rec_p1,
     output nb_trk_own_t   trk_pipe_own             [NB_TRACKERS],
     input  logic          pipe_trk_upd_valid_p4,
     input  nb_trk_t       pipe_trk_upd_id_p4,
@@ -114,7 +115,7 @@ module nb_trackers
 
     // Modify step
     output nb_mshr_vec_t trk_mod_want,
-    output nb_mod_req_t  trk_mod_payload   [NB_MSHRS],
+    output nb_mod_ctl_t  trk_mod_payload   [NB_MSHRS],
     input  nb_mshr_vec_t mod_trk_load,
     input  logic         mod_trk_done_valid,
     input  nb_trk_t      mod_trk_done_id,
@@ -123,8 +124,7 @@ module nb_trackers
     output nb_mshr_vec_t trk_io_ready,
     output nb_mshr_vec_t trk_io_poison,
     input  nb_mshr_vec_t  io_trk_done,
-    output nb_mshr_vec_t  trk_io_retire,
-    output nb_line_addr_t trk_io_line    [NB_MSHRS]
+    output nb_mshr_vec_t trk_io_retire
 );
 
 
@@ -143,8 +143,12 @@ module nb_trackers
   nb_trk_vec_t     fwd_release;
   nb_trk_vec_t     passed;
   nb_trk_vec_t     trail;
-  nb_trk_rec_t     rec             [NB_TRACKERS];
+  nb_pipe_opcode_e rec_op          [NB_TRACKERS];
+  nb_core_t        rec_core        [NB_TRACKERS];
+  nb_txn_t         rec_txn         [NB_TRACKERS];
   nb_line_addr_t   line            [NB_TRACKERS];
+  nb_trk_mshr_view_t mshr_rec      [NB_MSHRS];
+  nb_trk_wbb_view_t  wbb_rec       [NB_WBBS];
   nb_trk_vec_t     pass_req;
   nb_pipe_opcode_e pass_op         [NB_TRACKERS];
   nb_trk_own_t     own             [NB_TRACKERS];
@@ -504,7 +508,7 @@ module nb_trackers
 
   assign ack_in_range = ing_trk_ack.trk < nb_trk_t'(NB_TRACKERS);
   assign ack_ok       = ack_in_range && ack_expect[ing_trk_ack.trk] &&
-                        rec[ing_trk_ack.trk].core == ing_trk_ack.core;
+                        rec_core[ing_trk_ack.trk] == ing_trk_ack.core;
   assign ev_ack = nb_trk_decode(ing_trk_ack_valid && ack_ok, ing_trk_ack.trk);
 
   assign answer_in_range = ing_trk_snp_answer.trk < nb_trk_t'(NB_TRACKERS);
@@ -643,7 +647,12 @@ module nb_trackers
       .fwd_release  (fwd_release),
       .passed       (passed),
       .trail        (trail),
-      .rec          (rec),
+      .rec_op       (rec_op),
+      .rec_core     (rec_core),
+      .rec_txn      (rec_txn),
+      .line         (line),
+      .mshr_rec     (mshr_rec),
+      .wbb_rec      (wbb_rec),
       .pass_req     (pass_req),
       .pass_op      (pass_op),
       .own          (own),
@@ -669,10 +678,9 @@ module nb_trackers
 
   always_comb begin
     for (int t = 0; t < NB_TRACKERS; t++) begin
-      line[t]                = rec[t].line;
       trk_arb_pass_req[t]    = pass_req[t];
       trk_arb_pass[t].op     = pass_op[t];
-      trk_arb_pass[t].line   = rec[t].line;
+      trk_arb_pass[t].line   = line[t];
       trk_arb_pass[t].in_cam = in_cam[t];
       trk_pipe_own[t]        = own[t];
     end
@@ -685,18 +693,15 @@ module nb_trackers
   assign ev_mod_done = nb_trk_decode(mod_trk_done_valid, mod_trk_done_id);
   assign ev_io_done  = nb_trk_vec_t'(io_trk_done);
 
+  // The operands wait in the modify step's own store
   always_comb begin
     for (int m = 0; m < NB_MSHRS; m++) begin
-      trk_mod_payload[m].kind         = (rec[m].op == NB_OP_IO_WRITE) ? NB_MOD_MERGE : NB_MOD_ATOMIC;
-      trk_mod_payload[m].full         = (rec[m].op == NB_OP_IO_WRITE) &&
-                                        nb_io_txn_full(rec[m].txn);
+      trk_mod_payload[m].kind         = (rec_op[m] == NB_OP_IO_WRITE) ? NB_MOD_MERGE : NB_MOD_ATOMIC;
+      trk_mod_payload[m].full         = (rec_op[m] == NB_OP_IO_WRITE) &&
+                                        nb_io_txn_full(rec_txn[m]);
       trk_mod_payload[m].force_poison = dat_poison[m];
-      trk_mod_payload[m].offset       = rec[m].offset;
-      trk_mod_payload[m].amo_op       = rec[m].amo_op;
-      trk_mod_payload[m].amo_dword    = rec[m].amo_dword;
-      trk_mod_payload[m].amo_operand  = rec[m].amo_operand;
-      trk_mod_payload[m].amo_compare  = rec[m].amo_compare;
-      trk_mod_payload[m].slot         = nb_io_txn_slot(rec[m].txn);
+      trk_mod_payload[m].beat         = mshr_rec[m].amo_beat;
+      trk_mod_payload[m].slot         = nb_io_txn_slot(rec_txn[m]);
     end
   end
 
@@ -704,10 +709,6 @@ module nb_trackers
   assign trk_io_ready  = io_ready[NB_MSHRS-1:0];
   assign trk_io_poison = dat_poison[NB_MSHRS-1:0];
   assign trk_io_retire = retire[NB_MSHRS-1:0];
-
-  always_comb begin
-    for (int m = 0; m < NB_MSHRS; m++) trk_io_line[m] = line[m];
-  end
 
   // ---------------------------------------------------------------------
   // Consumers
@@ -763,8 +764,8 @@ module nb_trackers
 
   always_comb begin
     for (int m = 0; m < NB_MSHRS; m++) begin
-      mshr_core[m]    = rec[m].core;
-      mshr_of_core[m] = rec[m].src == NB_SRC_CORE;
+      mshr_core[m]    = rec_core[m];
+      mshr_of_core[m] = mshr_rec[m].of_core;
     end
   end
 
@@ -804,8 +805,31 @@ module nb_trackers
   end
 
   // ---------------------------------------------------------------------
-  // Record read port
+  // Request store and the pipe's record
 
-  assign trk_pipe_rec = (pipe_trk_rec_id < nb_trk_t'(NB_TRACKERS)) ? rec[pipe_trk_rec_id] : '0;
+  nb_core_t cleanup_core[NB_MSHRS];
+
+  always_comb begin
+    for (int m = 0; m < NB_MSHRS; m++) cleanup_core[m] = mshr_rec[m].cleanup_core;
+  end
+
+  nb_trk_req_store u_req_store (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .arb_trk_alloc_p0     (arb_trk_alloc_p0),
+      .arb_trk_alloc_id_p0  (arb_trk_alloc_id_p0),
+      .arb_trk_alloc_rec_p0 (arb_trk_alloc_rec_p0),
+      .arb_trk_pass_grant_p0(arb_trk_pass_grant_p0),
+      .arb_trk_pass_id_p0   (arb_trk_pass_id_p0),
+      .p1_alloc_q           (p1_alloc_q),
+      .p1_grant_q           (p1_grant_q),
+      .p1_id_q              (p1_id_q),
+      .rec_op               (rec_op),
+      .rec_core             (rec_core),
+      .rec_txn              (rec_txn),
+      .cleanup_core         (cleanup_core),
+      .wbb_rec              (wbb_rec),
+      .trk_pipe_rec_p1      (trk_pipe_rec_p1)
+  );
 
 endmodule

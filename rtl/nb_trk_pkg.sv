@@ -11,14 +11,31 @@ package nb_trk_pkg;
   typedef logic [NB_MSHRS-1:0] nb_mshr_vec_t;
   typedef logic [NB_WBBS-1:0] nb_wbb_vec_t;
 
-  // Atomic and offset fields of a record, kept only by MSHRs
+  // Record fields that only an MSHR keeps in flops. The rest of an MSHR's
+  // payload is in the request store and the operand store.
   typedef struct packed {
-    logic [NB_LINE_OFFSET_W-1:0] offset;
-    nb_amo_op_e                  amo_op;
-    logic                        amo_dword;
-    logic [63:0]                 amo_operand;
-    logic [63:0]                 amo_compare;
-  } nb_trk_amo_t;
+    logic     of_core;
+    logic     amo_beat;
+    nb_core_t cleanup_core;
+  } nb_trk_mshr_view_t;
+
+  // Record fields that only a WBB keeps
+  typedef struct packed {
+    nb_part_t  part;
+    nb_class_e cls;
+    logic      dead;
+    logic      dirty;
+    logic      maint;
+  } nb_trk_wbb_view_t;
+
+  // Row of the request store, one per MSHR
+  typedef struct packed {
+    nb_part_t part;
+    logic     stash;
+    logic     maint_inval;
+    logic     amo_reserved;
+    logic     amo_misaligned;
+  } nb_trk_req_t;
 
   // Tracker IDs whose bit b is set, one mask per ID bit
   function automatic logic [NB_TRK_W-1:0][NB_TRACKERS-1:0] nb_trk_id_masks();

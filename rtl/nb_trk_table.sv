@@ -79,128 +79,140 @@ module nb_trk_table
     input nb_trk_vec_t io_done,
 
     // State seen by the tracker file
-    output nb_trk_vec_t     busy,
-    output nb_trk_vec_t     spare,
-    output nb_trk_vec_t     in_pipe,
-    output nb_trk_vec_t     in_cam,
-    output nb_trk_vec_t     blocked,
-    output nb_trk_vec_t     waiting,
-    output nb_trk_vec_t     succ_valid,
-    output nb_trk_t         succ       [NB_TRACKERS],
-    output nb_trk_vec_t     pinned,
-    output nb_trk_vec_t     fwd_hold,
-    output nb_trk_t         fwd_src    [NB_TRACKERS],
-    output nb_trk_vec_t     fwd_release,
-    output nb_trk_vec_t     passed,
-    output nb_trk_vec_t     trail,
-    output nb_trk_rec_t     rec        [NB_TRACKERS],
-    output nb_trk_vec_t     pass_req,
-    output nb_pipe_opcode_e pass_op    [NB_TRACKERS],
-    output nb_trk_own_t     own        [NB_TRACKERS],
-    output nb_trk_vec_t     retire_ok,
-    output nb_trk_vec_t     fwd_ok,
-    output nb_trk_vec_t     snoops_done,
-    output nb_trk_vec_t     data_ready,
-    output nb_core_mask_t   snp_wait   [NB_TRACKERS],
-    output nb_trk_vec_t     keep_data,
-    output nb_trk_vec_t     ack_expect,
-    output nb_trk_vec_t     want_rd,
-    output nb_trk_vec_t     want_copy,
-    output nb_trk_vec_t     want_dat,
-    output nb_trk_vec_t     want_rsp,
-    output nb_trk_vec_t     want_wr,
-    output nb_trk_vec_t     want_mod,
-    output nb_trk_vec_t     io_ready,
-    output nb_trk_t         copy_src   [NB_TRACKERS],
-    output nb_dat_hdr_t     dat_hdr    [NB_TRACKERS],
-    output nb_trk_vec_t     dat_poison,
-    output nb_rsp_msg_t     rsp_msg    [NB_TRACKERS]
+    output nb_trk_vec_t       busy,
+    output nb_trk_vec_t       spare,
+    output nb_trk_vec_t       in_pipe,
+    output nb_trk_vec_t       in_cam,
+    output nb_trk_vec_t       blocked,
+    output nb_trk_vec_t       waiting,
+    output nb_trk_vec_t       succ_valid,
+    output nb_trk_t           succ       [NB_TRACKERS],
+    output nb_trk_vec_t       pinned,
+    output nb_trk_vec_t       fwd_hold,
+    output nb_trk_t           fwd_src    [NB_TRACKERS],
+    output nb_trk_vec_t       fwd_release,
+    output nb_trk_vec_t       passed,
+    output nb_trk_vec_t       trail,
+    output nb_pipe_opcode_e   rec_op     [NB_TRACKERS],
+    output nb_core_t          rec_core   [NB_TRACKERS],
+    output nb_txn_t           rec_txn    [NB_TRACKERS],
+    output nb_line_addr_t     line       [NB_TRACKERS],
+    output nb_trk_mshr_view_t mshr_rec   [   NB_MSHRS],
+    output nb_trk_wbb_view_t  wbb_rec    [    NB_WBBS],
+    output nb_trk_vec_t       pass_req,
+    output nb_pipe_opcode_e   pass_op    [NB_TRACKERS],
+    output nb_trk_own_t       own        [NB_TRACKERS],
+    output nb_trk_vec_t       retire_ok,
+    output nb_trk_vec_t       fwd_ok,
+    output nb_trk_vec_t       snoops_done,
+    output nb_trk_vec_t       data_ready,
+    output nb_core_mask_t     snp_wait   [NB_TRACKERS],
+    output nb_trk_vec_t       keep_data,
+    output nb_trk_vec_t       ack_expect,
+    output nb_trk_vec_t       want_rd,
+    output nb_trk_vec_t       want_copy,
+    output nb_trk_vec_t       want_dat,
+    output nb_trk_vec_t       want_rsp,
+    output nb_trk_vec_t       want_wr,
+    output nb_trk_vec_t       want_mod,
+    output nb_trk_vec_t       io_ready,
+    output nb_trk_t           copy_src   [NB_TRACKERS],
+    output nb_dat_hdr_t       dat_hdr    [NB_TRACKERS],
+    output nb_trk_vec_t       dat_poison,
+    output nb_rsp_msg_t       rsp_msg    [NB_TRACKERS]
 );
 
   localparam nb_trk_vec_t Mshr = nb_trk_vec_t'({NB_MSHRS{1'b1}});
 
   // Control state, one bit per tracker
-  nb_trk_vec_t     busy_q;
-  nb_trk_vec_t     spare_q;
-  nb_trk_vec_t     in_pipe_q;
-  nb_trk_vec_t     pass_req_q;
-  nb_trk_vec_t     waiting_q;
-  nb_trk_vec_t     data_wait_q;
-  nb_trk_vec_t     in_cam_q;
-  nb_trk_vec_t     blocked_q;
-  nb_trk_vec_t     succ_valid_q;
-  nb_trk_vec_t     pinned_q;
-  nb_trk_vec_t     fwd_hold_q;
-  nb_trk_vec_t     planned_q;
-  nb_trk_vec_t     retry_q;
-  nb_trk_vec_t     trail_q;
+  nb_trk_vec_t       busy_q;
+  nb_trk_vec_t       spare_q;
+  nb_trk_vec_t       in_pipe_q;
+  nb_trk_vec_t       pass_req_q;
+  nb_trk_vec_t       waiting_q;
+  nb_trk_vec_t       data_wait_q;
+  nb_trk_vec_t       in_cam_q;
+  nb_trk_vec_t       blocked_q;
+  nb_trk_vec_t       succ_valid_q;
+  nb_trk_vec_t       pinned_q;
+  nb_trk_vec_t       fwd_hold_q;
+  nb_trk_vec_t       planned_q;
+  nb_trk_vec_t       retry_q;
+  nb_trk_vec_t       trail_q;
 
   // Plan fields still needed after the plan arrives
-  nb_trk_vec_t     snoop_inv_q;
-  nb_trk_vec_t     snoop_owner_q;
-  nb_trk_vec_t     grant_m_q;
-  nb_trk_vec_t     grant_c4_q;
-  nb_trk_vec_t     poison_q;
-  nb_trk_vec_t     dat_by_hit_q;
-  nb_trk_vec_t     rsp_dirty_q;
-  nb_trk_vec_t     drain_q;
-  nb_trk_vec_t     drain_cond_q;
+  nb_trk_vec_t       snoop_inv_q;
+  nb_trk_vec_t       snoop_owner_q;
+  nb_trk_vec_t       grant_m_q;
+  nb_trk_vec_t       grant_c4_q;
+  nb_trk_vec_t       poison_q;
+  nb_trk_vec_t       dat_by_hit_q;
+  nb_trk_vec_t       rsp_dirty_q;
+  nb_trk_vec_t       drain_q;
+  nb_trk_vec_t       drain_cond_q;
 
   // Pending work
-  nb_trk_vec_t     rd_need_q;
-  nb_trk_vec_t     rd_issued_q;
-  nb_trk_vec_t     bank_rd_q;
-  nb_trk_vec_t     copy_need_q;
-  nb_trk_vec_t     copy_issued_q;
-  nb_trk_vec_t     dat_need_q;
-  nb_trk_vec_t     dat_issued_q;
-  nb_trk_vec_t     rsp_need_q;
-  nb_trk_vec_t     rsp_issued_q;
-  nb_trk_vec_t     ack_need_q;
-  nb_trk_vec_t     wr_need_q;
-  nb_trk_vec_t     wr_cond_q;
-  nb_trk_vec_t     wr_issued_q;
-  nb_trk_vec_t     bank_wr_q;
-  nb_trk_vec_t     dpass_need_q;
-  nb_trk_vec_t     dpass_cond_q;
-  nb_trk_vec_t     cleanup_q;
-  nb_trk_vec_t     dirty_q;
-  nb_trk_vec_t     mod_need_q;
-  nb_trk_vec_t     mod_issued_q;
-  nb_trk_vec_t     io_need_q;
+  nb_trk_vec_t       rd_need_q;
+  nb_trk_vec_t       rd_issued_q;
+  nb_trk_vec_t       bank_rd_q;
+  nb_trk_vec_t       copy_need_q;
+  nb_trk_vec_t       copy_issued_q;
+  nb_trk_vec_t       dat_need_q;
+  nb_trk_vec_t       dat_issued_q;
+  nb_trk_vec_t       rsp_need_q;
+  nb_trk_vec_t       rsp_issued_q;
+  nb_trk_vec_t       ack_need_q;
+  nb_trk_vec_t       wr_need_q;
+  nb_trk_vec_t       wr_cond_q;
+  nb_trk_vec_t       wr_issued_q;
+  nb_trk_vec_t       bank_wr_q;
+  nb_trk_vec_t       dpass_need_q;
+  nb_trk_vec_t       dpass_cond_q;
+  nb_trk_vec_t       cleanup_q;
+  nb_trk_vec_t       dirty_q;
+  nb_trk_vec_t       mod_need_q;
+  nb_trk_vec_t       mod_issued_q;
+  nb_trk_vec_t       io_need_q;
 
   // Fields per tracker
-  nb_trk_t         succ_q         [NB_TRACKERS];
-  nb_trk_t         fwd_src_q      [NB_TRACKERS];
-  nb_trk_t         fwd_wbb_q      [NB_TRACKERS];
-  nb_pipe_opcode_e pass_op_q      [NB_TRACKERS];
-  nb_mesi_e        grant_q        [NB_TRACKERS];
-  nb_rsp_op_e      rsp_op_q       [NB_TRACKERS];
-  nb_core_mask_t   snp_wait_q     [NB_TRACKERS];
-  nb_trk_own_t     own_q          [NB_TRACKERS];
-  nb_trk_rec_t     rec_q          [NB_TRACKERS];
-  nb_trk_amo_t     amo_q          [   NB_MSHRS];
+  nb_trk_t           succ_q         [NB_TRACKERS];
+  nb_trk_t           fwd_src_q      [NB_TRACKERS];
+  nb_trk_t           fwd_wbb_q      [NB_TRACKERS];
+  nb_pipe_opcode_e   pass_op_q      [NB_TRACKERS];
+  nb_mesi_e          grant_q        [NB_TRACKERS];
+  nb_rsp_op_e        rsp_op_q       [NB_TRACKERS];
+  nb_core_mask_t     snp_wait_q     [NB_TRACKERS];
+  nb_trk_own_t       own_q          [NB_TRACKERS];
+
+  // Record fields. Every tracker keeps its operation, core, transaction and
+  // line, and each kind keeps only its own view of the rest.
+  nb_pipe_opcode_e   op_q           [NB_TRACKERS];
+  nb_core_t          core_q         [NB_TRACKERS];
+  nb_txn_t           txn_q          [NB_TRACKERS];
+  nb_line_addr_t     line_q         [NB_TRACKERS];
+  nb_trk_mshr_view_t mshr_q         [   NB_MSHRS];
+  nb_trk_wbb_view_t  wbb_q          [    NB_WBBS];
 
   // Derived vectors
-  nb_trk_vec_t     live;
-  nb_trk_vec_t     fresh;
-  nb_trk_vec_t     clear;
-  nb_trk_vec_t     plan_load;
-  nb_trk_vec_t     snp_any;
-  nb_trk_vec_t     wr_pend;
-  nb_trk_vec_t     dpass_pend;
-  nb_trk_vec_t     work_done;
-  nb_trk_vec_t     cleanup_go;
-  nb_trk_vec_t     dpass_go;
-  nb_trk_vec_t     want_pass;
-  nb_trk_vec_t     pend_d;
-  nb_trk_vec_t     blocked_d;
-  nb_trk_vec_t     owner_miss;
-  nb_trk_vec_t     answer_dirty;
-  nb_trk_vec_t     answer_cleanup;
-  nb_trk_vec_t     ing_notice;
-  nb_trk_vec_t     upgrade_grant;
-  nb_trk_vec_t     gathered;
+  nb_trk_vec_t       live;
+  nb_trk_vec_t       fresh;
+  nb_trk_vec_t       clear;
+  nb_trk_vec_t       plan_load;
+  nb_trk_vec_t       snp_any;
+  nb_trk_vec_t       wr_pend;
+  nb_trk_vec_t       dpass_pend;
+  nb_trk_vec_t       work_done;
+  nb_trk_vec_t       cleanup_go;
+  nb_trk_vec_t       dpass_go;
+  nb_trk_vec_t       want_pass;
+  nb_trk_vec_t       pend_d;
+  nb_trk_vec_t       blocked_d;
+  nb_trk_vec_t       owner_miss;
+  nb_trk_vec_t       answer_dirty;
+  nb_trk_vec_t       answer_cleanup;
+  nb_trk_vec_t       ing_notice;
+  nb_trk_vec_t       upgrade_grant;
+  nb_trk_vec_t       gathered;
 
   // A plan field as a vector over the two P4 ports
   function automatic nb_trk_vec_t plan_vec(logic upd_field, logic alloc_field);
@@ -452,7 +464,6 @@ module nb_trk_table
         rsp_op_q[t]   <= NB_RSP_WB_ACK;
         snp_wait_q[t] <= '0;
         own_q[t]      <= '0;
-        rec_q[t]      <= '0;
       end
     end else begin
       for (int t = 0; t < NB_TRACKERS; t++) begin
@@ -468,12 +479,6 @@ module nb_trk_table
         else if (p4_alloc[t]) pass_op_q[t] <= p4_rec.op;
         else if (cleanup_go[t]) pass_op_q[t] <= NB_OP_CLEANUP;
         else if (dpass_go[t]) pass_op_q[t] <= NB_OP_DATA_WRITE;
-
-        // Record
-        if (arb_alloc[t]) rec_q[t] <= arb_rec;
-        else if (ing_alloc[t]) rec_q[t] <= ing_rec;
-        else if (p4_alloc[t]) rec_q[t] <= p4_rec;
-        else if (answer_cleanup[t]) rec_q[t].cleanup_core <= answer_msg.core;
 
         // Plan fields; ownership only grows until retirement, so a later
         // plan never frees a way early
@@ -517,22 +522,61 @@ module nb_trk_table
     end
   end
 
-  // Atomic fields exist only in MSHRs
-  nb_trk_amo_t arb_amo;
-
-  assign arb_amo = '{
-          offset: arb_rec.offset,
-          amo_op: arb_rec.amo_op,
-          amo_dword: arb_rec.amo_dword,
-          amo_operand: arb_rec.amo_operand,
-          amo_compare: arb_rec.amo_compare
-      };
+  // ---------------------------------------------------------------------
+  // Records. Only the arbiter takes MSHRs, and only WB intake and P4 take
+  // WBBs, so each kind has its own writers.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int m = 0; m < NB_MSHRS; m++) amo_q[m] <= '0;
+      for (int t = 0; t < NB_TRACKERS; t++) begin
+        op_q[t]   <= NB_OP_READ_SHARED;
+        core_q[t] <= '0;
+        txn_q[t]  <= '0;
+        line_q[t] <= '0;
+      end
+      for (int m = 0; m < NB_MSHRS; m++) mshr_q[m] <= '0;
+      for (int w = 0; w < NB_WBBS; w++) wbb_q[w] <= '0;
     end else begin
-      for (int m = 0; m < NB_MSHRS; m++) if (arb_alloc[m]) amo_q[m] <= arb_amo;
+      for (int m = 0; m < NB_MSHRS; m++) begin
+        if (arb_alloc[m]) begin
+          op_q[m]                <= arb_rec.op;
+          core_q[m]              <= arb_rec.core;
+          txn_q[m]               <= arb_rec.txn;
+          line_q[m]              <= arb_rec.line;
+          mshr_q[m].of_core      <= arb_rec.src == NB_SRC_CORE;
+          mshr_q[m].amo_beat     <= arb_rec.amo_beat;
+          mshr_q[m].cleanup_core <= '0;
+        end else if (answer_cleanup[m]) begin
+          mshr_q[m].cleanup_core <= answer_msg.core;
+        end
+      end
+      for (int w = 0; w < NB_WBBS; w++) begin
+        if (ing_alloc[NB_MSHRS+w]) begin
+          op_q[NB_MSHRS+w] <= ing_rec.op;
+          core_q[NB_MSHRS+w] <= ing_rec.core;
+          txn_q[NB_MSHRS+w] <= ing_rec.txn;
+          line_q[NB_MSHRS+w] <= ing_rec.line;
+          wbb_q[w] <= '{
+              part: ing_rec.part,
+              cls: ing_rec.cls,
+              dead: ing_rec.dead,
+              dirty: ing_rec.dirty,
+              maint: ing_rec.maint
+          };
+        end else if (p4_alloc[NB_MSHRS+w]) begin
+          op_q[NB_MSHRS+w] <= p4_rec.op;
+          core_q[NB_MSHRS+w] <= p4_rec.core;
+          txn_q[NB_MSHRS+w] <= p4_rec.txn;
+          line_q[NB_MSHRS+w] <= p4_rec.line;
+          wbb_q[w] <= '{
+              part: p4_rec.part,
+              cls: p4_rec.cls,
+              dead: p4_rec.dead,
+              dirty: p4_rec.dirty,
+              maint: p4_rec.maint
+          };
+        end
+      end
     end
   end
 
@@ -541,25 +585,23 @@ module nb_trk_table
 
   always_comb begin
     for (int t = 0; t < NB_TRACKERS; t++) begin
-      rec[t]             = rec_q[t];
-      rec[t].offset      = '0;
-      rec[t].amo_op      = NB_AMO_ADD;
-      rec[t].amo_dword   = 1'b0;
-      rec[t].amo_operand = '0;
-      rec[t].amo_compare = '0;
+      rec_op[t]        = op_q[t];
+      rec_core[t]      = core_q[t];
+      rec_txn[t]       = txn_q[t];
+      line[t]          = line_q[t];
 
-      dat_hdr[t]         = '0;
-      dat_hdr[t].core    = rec_q[t].core;
-      dat_hdr[t].txn     = rec_q[t].txn;
-      dat_hdr[t].trk     = nb_trk_t'(t);
-      dat_hdr[t].op      = (rec_q[t].op == NB_OP_ATOMIC) ? NB_DAT_ATOMIC : NB_DAT_READ;
-      dat_hdr[t].state   = (grant_m_q[t] && dirty_q[t]) ? NB_MESI_M : grant_q[t];
-      dat_hdr[t].c4      = grant_c4_q[t];
+      dat_hdr[t]       = '0;
+      dat_hdr[t].core  = core_q[t];
+      dat_hdr[t].txn   = txn_q[t];
+      dat_hdr[t].trk   = nb_trk_t'(t);
+      dat_hdr[t].op    = (op_q[t] == NB_OP_ATOMIC) ? NB_DAT_ATOMIC : NB_DAT_READ;
+      dat_hdr[t].state = (grant_m_q[t] && dirty_q[t]) ? NB_MESI_M : grant_q[t];
+      dat_hdr[t].c4    = grant_c4_q[t];
 
-      rsp_msg[t]         = '0;
-      rsp_msg[t].core    = rec_q[t].core;
-      rsp_msg[t].txn     = rec_q[t].txn;
-      rsp_msg[t].op      = rsp_op_q[t];
+      rsp_msg[t]       = '0;
+      rsp_msg[t].core  = core_q[t];
+      rsp_msg[t].txn   = txn_q[t];
+      rsp_msg[t].op    = rsp_op_q[t];
       if (upgrade_grant[t]) begin
         rsp_msg[t].trk   = nb_trk_t'(t);
         rsp_msg[t].dirty = rsp_dirty_q[t];
@@ -572,13 +614,8 @@ module nb_trk_table
       own[t]      = own_q[t];
       snp_wait[t] = snp_wait_q[t];
     end
-    for (int m = 0; m < NB_MSHRS; m++) begin
-      rec[m].offset      = amo_q[m].offset;
-      rec[m].amo_op      = amo_q[m].amo_op;
-      rec[m].amo_dword   = amo_q[m].amo_dword;
-      rec[m].amo_operand = amo_q[m].amo_operand;
-      rec[m].amo_compare = amo_q[m].amo_compare;
-    end
+    for (int m = 0; m < NB_MSHRS; m++) mshr_rec[m] = mshr_q[m];
+    for (int w = 0; w < NB_WBBS; w++) wbb_rec[w] = wbb_q[w];
   end
 
   assign dat_poison = poison_q;

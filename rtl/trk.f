@@ -8,5 +8,6 @@ rtl/nb_trk_alloc.sv
 rtl/nb_trk_table.sv
 rtl/nb_trk_complete.sv
 rtl/nb_trk_errors.sv
+rtl/nb_trk_req_store.sv
 rtl/nb_snoop_engine.sv
 rtl/nb_trackers.sv
