@@ -12,5 +12,6 @@ rtl/chk/nb_amo_modify_chk.sv
 rtl/chk/nb_io_port_chk.sv
 rtl/chk/nb_learn_chk.sv
 rtl/chk/nb_trk_props_chk.sv
+rtl/chk/nb_trk_rec_chk.sv
 rtl/chk/nb_sf_holder_chk.sv
 rtl/chk/nb_maint_chk.sv

@@ -8,7 +8,7 @@ module nb_sf_holder_chk
   input logic         rst_n,
   input logic         p4_valid_q,
   input nb_pipe_op_t  p4_op_q,
-  input nb_trk_rec_t  p4_rec_q,
+  input nb_pipe_rec_t p4_rec_q,
   input nb_sf_row_t   p4_sf_q,
   input nb_sf_ways_t  p4_sf_ue_q,
   input nb_sf_row_t   dec_sf_next,

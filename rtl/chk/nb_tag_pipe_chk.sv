@@ -27,7 +27,7 @@ module nb_tag_pipe_chk
   input nb_llc_ways_t       p3_llc_busy_q,
   input nb_sf_ways_t        p3_sf_busy_q,
   input nb_pipe_op_t        p4_op_q,
-  input nb_trk_rec_t        p4_rec_q,
+  input nb_pipe_rec_t       p4_rec_q,
   input nb_tag_look_t       p4_look_q,
   input nb_llc_row_t        p4_llc_q,
   input nb_sf_row_t         p4_sf_q,
@@ -97,7 +97,7 @@ module nb_tag_pipe_chk
     return 1'b1;
   endfunction
 
-  function automatic logic op_supported(nb_pipe_op_t op, nb_trk_rec_t rec);
+  function automatic logic op_supported(nb_pipe_op_t op, nb_pipe_rec_t rec);
     case (op.op)
       NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE, NB_OP_WRITE_BACK,
       NB_OP_EVICT_NOTICE, NB_OP_CLEANUP, NB_OP_MAINT_LINE, NB_OP_MAINT_SETWAY, NB_OP_SCRUB,

@@ -22,6 +22,7 @@ module nb_trackers_chk
     input nb_trk_t              arb_trk_pass_id_p0,
     input logic                 arb_trk_alloc_p0,
     input nb_trk_t              arb_trk_alloc_id_p0,
+    input nb_trk_rec_t          arb_trk_alloc_rec_p0,
     input logic                 arb_trk_spare_take_p0,
     input nb_trk_t              arb_trk_spare_id_p0,
     input logic                 pipe_all_p1_valid,
@@ -78,7 +79,9 @@ module nb_trackers_chk
     input nb_trk_vec_t   pinned,
     input nb_trk_vec_t   fwd_hold,
     input nb_trk_t       fwd_src   [NB_TRACKERS],
-    input nb_trk_rec_t   rec       [NB_TRACKERS],
+    input nb_pipe_opcode_e rec_op  [NB_TRACKERS],
+    input nb_core_t      rec_core  [NB_TRACKERS],
+    input nb_trk_mshr_view_t mshr_rec [NB_MSHRS],
     input nb_line_addr_t line      [NB_TRACKERS],
     input nb_trk_vec_t   pass_req,
     input nb_trk_vec_t   retire,
@@ -394,7 +397,7 @@ module nb_trackers_chk
     for (int m = 0; m < NB_MSHRS; m++) begin
       if (trk_arb_mshr_free[m]) mshr_free_pop++;
       if (trk_arb_mshr_free[m] == busy[m]) view_ok = 1'b0;
-      if (busy[m] && rec[m].src == NB_SRC_CORE) core_use[rec[m].core] = 1'b1;
+      if (busy[m] && mshr_rec[m].of_core) core_use[rec_core[m]] = 1'b1;
     end
     for (int w = NB_MSHRS; w < NB_TRACKERS; w++) begin
       if (!busy[w]) begin
@@ -540,7 +543,7 @@ module nb_trackers_chk
 
   function automatic logic chained(nb_pipe_opcode_e first, nb_pipe_opcode_e second);
     for (int t = 0; t < NB_TRACKERS; t++) begin
-      if (busy[t] && succ_valid[t] && (rec[t].op == first) && (rec[succ[t]].op == second))
+      if (busy[t] && succ_valid[t] && (rec_op[t] == first) && (rec_op[succ[t]] == second))
         return 1'b1;
     end
     return 1'b0;
@@ -556,14 +559,27 @@ module nb_trackers_chk
   cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_ATOMIC, NB_OP_UPGRADE));
   cp_upgrade_ahead_of_atomic :
   cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_UPGRADE, NB_OP_ATOMIC));
+  // The table keeps no stash bit of its own, so we note it at allocation
+  nb_mshr_vec_t stash_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_q <= '0;
+    end else if (arb_trk_alloc_p0 && arb_trk_alloc_id_p0 < nb_trk_t'(NB_MSHRS)) begin
+      stash_q[arb_trk_alloc_id_p0[NB_MSHR_W-1:0]] <= arb_trk_alloc_rec_p0.stash;
+    end
+  end
+
   cp_stash_to_modified_line :
   cover property (@(posedge clk) disable iff (!rst_n)
     ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && ing_trk_snp_answer.dirty &&
-      (rec[ing_trk_snp_answer.trk].op == NB_OP_IO_WRITE) && rec[ing_trk_snp_answer.trk].stash);
+      (rec_op[ing_trk_snp_answer.trk] == NB_OP_IO_WRITE) &&
+      ing_trk_snp_answer.trk < nb_trk_t'(NB_MSHRS) &&
+      stash_q[ing_trk_snp_answer.trk[NB_MSHR_W-1:0]]);
   cp_snoop_answer_from_eviction_buffer :
   cover property (@(posedge clk) disable iff (!rst_n)
     ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && !ing_trk_snp_answer.final_shared &&
-      (rec[ing_trk_snp_answer.trk].op == NB_OP_READ_SHARED));
+      (rec_op[ing_trk_snp_answer.trk] == NB_OP_READ_SHARED));
   cp_four_trackers_wait_on_lines :
   cover property (@(posedge clk) disable iff (!rst_n) waiters() >= 4);
   cp_all_mshrs_taken :

@@ -60,7 +60,7 @@ module nb_trk_props_chk
     input nb_trk_vec_t    retire_ok,
     input nb_trk_vec_t    ack_expect,
     input nb_core_mask_t  snp_wait                [NB_TRACKERS],
-    input nb_trk_rec_t    rec                     [NB_TRACKERS],
+    input nb_core_t       rec_core                [NB_TRACKERS],
     input logic           ing_trk_ack_valid,
     input nb_ack_msg_t    ing_trk_ack,
     input logic           ing_trk_snp_answer_valid,
@@ -162,7 +162,7 @@ module nb_trk_props_chk
     if (pipe_trk_alloc_valid_p4) plan_now |= nb_trk_decode(1'b1, pipe_trk_alloc_id_p4);
     for (int t = 0; t < NB_TRACKERS; t++) begin
       ack_now[t]    = ing_trk_ack_valid && ing_trk_ack.trk == nb_trk_t'(t) && ack_expect[t] &&
-                      rec[t].core == ing_trk_ack.core;
+                      rec_core[t] == ing_trk_ack.core;
       answer_now[t] = ing_trk_snp_answer_valid && ing_trk_snp_answer.trk == nb_trk_t'(t) &&
                       snp_wait[t][ing_trk_snp_answer.core];
     end

@@ -10,7 +10,10 @@ rtl/nb_trk_alloc.sv
 rtl/nb_trk_table.sv
 rtl/nb_trk_complete.sv
 rtl/nb_trk_errors.sv
+rtl/nb_ram_1r1w.sv
+rtl/nb_trk_req_store.sv
 rtl/nb_snoop_engine.sv
 rtl/nb_trackers.sv
 rtl/chk/nb_trackers_chk.sv
+rtl/chk/nb_trk_rec_chk.sv
 dv/unit/trackers/tb_trackers.sv

@@ -62,8 +62,7 @@ module tb_trackers;
   nb_trk_t              trk_pipe_cam_tail_p1;
   logic                 trk_pipe_cam_fwd_p1;
   logic                 trk_pipe_stale_p1;
-  nb_trk_t              pipe_trk_rec_id;
-  nb_trk_rec_t          trk_pipe_rec;
+  nb_pipe_rec_t         trk_pipe_rec_p1;
   nb_trk_own_t          trk_pipe_own               [ NB_TRACKERS];
   logic                 pipe_trk_upd_valid_p4;
   nb_trk_t              pipe_trk_upd_id_p4;
@@ -148,8 +147,7 @@ module tb_trackers;
       .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
       .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
       .trk_pipe_stale_p1         (trk_pipe_stale_p1),
-      .pipe_trk_rec_id           (pipe_trk_rec_id),
-      .trk_pipe_rec              (trk_pipe_rec),
+      .trk_pipe_rec_p1           (trk_pipe_rec_p1),
       .trk_pipe_own              (trk_pipe_own),
       .pipe_trk_upd_valid_p4     (pipe_trk_upd_valid_p4),
       .pipe_trk_upd_id_p4        (pipe_trk_upd_id_p4),
@@ -201,8 +199,7 @@ module tb_trackers;
       .trk_io_ready              (),
       .trk_io_poison             (),
       .io_trk_done               ('0),
-      .trk_io_retire             (),
-      .trk_io_line               ()
+      .trk_io_retire             ()
   );
 
   // ---------------------------------------------------------------------------
@@ -273,6 +270,7 @@ module tb_trackers;
     bit              planned;
     nb_pipe_opcode_e pass_op;
     nb_trk_rec_t     rec;
+    nb_core_t        cleanup_core;
     nb_trk_plan_t    plan;
     bit              rd_need;
     bit              rd_issued;
@@ -326,6 +324,7 @@ module tb_trackers;
       m[t].planned     = 1'b0;
       m[t].pass_op     = NB_OP_READ_SHARED;
       m[t].rec         = '0;
+      m[t].cleanup_core = '0;
       m[t].plan        = '0;
       m[t].rd_need     = 1'b0;
       m[t].rd_issued   = 1'b0;
@@ -588,6 +587,19 @@ module tb_trackers;
   int            front_retire_total;
   int            rearm_total;
   int            retry_total;
+
+  // Request store per MSHR: the row of its latest allocation, whether that
+  // row replaced a different one of an earlier owner, and the allocations
+  // since the last reset
+  nb_trk_req_t   row_q              [   NB_MSHRS];
+  bit            row_seen           [   NB_MSHRS];
+  bit            row_reused         [   NB_MSHRS];
+  int            taken_since_reset  [   NB_MSHRS];
+  int            rec_first_checks;
+  int            rec_store_checks;
+  int            rec_reuse_checks;
+  int            rec_after_reset_checks;
+  longint        log_reset_cycle;
 
   // ---------------------------------------------------------------------------
   // Device queues
@@ -878,7 +890,6 @@ module tb_trackers;
     pipe_trk_cam_valid_p1     = 1'b0;
     pipe_trk_cam_line_p1      = '0;
     pipe_trk_cam_id_p1        = '0;
-    pipe_trk_rec_id           = '0;
     pipe_trk_upd_valid_p4     = 1'b0;
     pipe_trk_upd_id_p4        = '0;
     pipe_trk_upd_plan_p4      = '0;
@@ -937,6 +948,7 @@ module tb_trackers;
     for (int l = 0; l < Lines; l++) md.chain[l].delete();
     for (int k = 0; k < 8; k++) rr_last[k] = (k == 7) ? NB_MSHRS - 1 : -1;
     for (int s = 0; s < 6; s++) pop_clear(pipe[s]);
+    for (int m = 0; m < NB_MSHRS; m++) taken_since_reset[m] = 0;
     rd_q.delete();
     wr_q.delete();
     dat_q.delete();
@@ -975,6 +987,7 @@ module tb_trackers;
       if (trk_arb_pass_req[t]) tb_util::fail("pass request in reset");
     end
     rst_n = 1'b1;
+    log_reset_cycle = cycle;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1126,24 +1139,79 @@ module tb_trackers;
   nb_trk_plan_t   alloc_plan_now;
   bit             spare_free_now;
   int             spare_free_id_now;
-  int             rec_probe;
   int             query_trk;
+
+  function automatic nb_trk_req_t row_of(nb_trk_rec_t rec);
+    return '{
+        part: rec.part,
+        stash: rec.stash,
+        maint_inval: rec.maint_inval,
+        amo_reserved: rec.amo_reserved,
+        amo_misaligned: rec.amo_misaligned
+    };
+  endfunction
+
+  function automatic void note_row(int t, nb_trk_rec_t rec);
+    if (t >= NB_MSHRS) return;
+    row_reused[t] = row_seen[t] && row_q[t] != row_of(rec);
+    row_q[t]      = row_of(rec);
+    row_seen[t]   = 1'b1;
+    taken_since_reset[t]++;
+  endfunction
+
+  // The pipe's view of a tracker's record
+  function automatic nb_pipe_rec_t pipe_rec_of(int t);
+    nb_pipe_rec_t want;
+    nb_trk_rec_t  rec;
+    rec                 = md.m[t].rec;
+    want                = '0;
+    want.op             = rec.op;
+    want.core           = rec.core;
+    want.txn            = rec.txn;
+    want.part           = rec.part;
+    if (t < NB_MSHRS) begin
+      want.stash          = rec.stash;
+      want.maint          = rec.op == NB_OP_MAINT_LINE;
+      want.maint_inval    = rec.maint_inval;
+      want.amo_reserved   = rec.amo_reserved;
+      want.amo_misaligned = rec.amo_misaligned;
+      want.cleanup_core   = md.m[t].cleanup_core;
+    end else begin
+      want.cls   = rec.cls;
+      want.dead  = rec.dead;
+      want.dirty = rec.dirty;
+      want.maint = rec.maint;
+    end
+    return want;
+  endfunction
   int             query_core;
+
+  // Request-store fields of the next core record, when a directed case sets them
+  bit          force_row_valid = 1'b0;
+  nb_trk_req_t force_row;
 
   function automatic nb_trk_rec_t core_rec(req_t req);
     nb_trk_rec_t rec;
-    rec             = '0;
-    rec.op          = req.op;
-    rec.src         = req.src;
-    rec.core        = nb_core_t'(req.core);
-    rec.txn         = nb_txn_t'($urandom());
-    rec.line        = line_of(req.line);
-    rec.offset      = 6'($urandom());
-    rec.part        = nb_part_t'($urandom());
-    rec.amo_op      = nb_amo_op_e'(tb_util::rnd(0, 6));
-    rec.amo_dword   = 1'($urandom());
-    rec.amo_operand = {$urandom(), $urandom()};
-    rec.amo_compare = {$urandom(), $urandom()};
+    rec       = '0;
+    rec.op    = req.op;
+    rec.src   = req.src;
+    rec.core  = nb_core_t'(req.core);
+    rec.txn   = nb_txn_t'($urandom());
+    rec.line  = line_of(req.line);
+    rec.part  = nb_part_t'($urandom());
+    rec.stash = 1'($urandom());
+    if (req.op == NB_OP_ATOMIC) begin
+      rec.amo_reserved   = tb_util::chance(20);
+      rec.amo_misaligned = tb_util::chance(20);
+      rec.amo_beat       = 1'($urandom());
+    end
+    if (force_row_valid) begin
+      rec.part           = force_row.part;
+      rec.stash          = force_row.stash;
+      rec.maint_inval    = force_row.maint_inval;
+      rec.amo_reserved   = force_row.amo_reserved;
+      rec.amo_misaligned = force_row.amo_misaligned;
+    end
     return rec;
   endfunction
 
@@ -1384,9 +1452,7 @@ module tb_trackers;
     egr_trk_rsp_ready      = tb_util::chance(k_rdy_rsp);
     lb_trk_copy_ready      = tb_util::chance(k_rdy_copy);
 
-    // Probes of the record port and the snoop query
-    rec_probe              = tb_util::rnd(0, NB_TRACKERS - 1);
-    pipe_trk_rec_id        = nb_trk_t'(rec_probe);
+    // Probe of the snoop query
     query_trk              = tb_util::rnd(0, NB_TRACKERS - 1);
     query_core             = tb_util::rnd(0, NB_CORES - 1);
     ing_trk_snp_query_trk  = nb_trk_t'(query_trk);
@@ -1689,18 +1755,22 @@ module tb_trackers;
       };
     end
 
-    // Record port: WBBs keep no atomic fields
-    if (md.live(rec_probe)) begin
-      nb_trk_rec_t want;
-      want = md.m[rec_probe].rec;
-      if (rec_probe >= NB_MSHRS) begin
-        want.offset      = '0;
-        want.amo_op      = NB_AMO_ADD;
-        want.amo_dword   = 1'b0;
-        want.amo_operand = '0;
-        want.amo_compare = '0;
+    // Record of the P1 operation: a first pass takes the row written in its
+    // own allocation cycle, a later pass of an MSHR reads the request store
+    if (pipe[1].valid) begin
+      nb_pipe_rec_t want;
+      int           t;
+      t    = pipe[1].trk;
+      want = pipe_rec_of(t);
+      if (trk_pipe_rec_p1 !== want) begin
+        tb_util::fail($sformatf("P1 record of %0d is %h, expected %h", t, trk_pipe_rec_p1, want));
       end
-      if (trk_pipe_rec !== want) tb_util::fail($sformatf("record of %0d differs", rec_probe));
+      if (pipe[1].is_alloc) rec_first_checks++;
+      else if (t < NB_MSHRS) rec_store_checks++;
+      if (t < NB_MSHRS && !pipe[1].is_alloc && row_reused[t]) rec_reuse_checks++;
+      if (t < NB_MSHRS && taken_since_reset[t] <= 1) rec_after_reset_checks++;
+    end else if (trk_pipe_rec_p1 !== '0) begin
+      tb_util::fail("P1 record without an operation");
     end
     if (trk_ing_snp_query_expected !== md.m[query_trk].snp_wait[query_core] ||
         trk_ing_snp_query_data !== (md.m[query_trk].snp_wait[query_core] &&
@@ -1808,6 +1878,7 @@ module tb_trackers;
         md.m[p0.trk].rec        = arb_trk_alloc_rec_p0;
         md.m[p0.trk].pass_op    = arb_trk_alloc_rec_p0.op;
         log_alloc_cycle[p0.trk] = cycle;
+        note_row(p0.trk, arb_trk_alloc_rec_p0);
       end else begin
         md.m[p0.trk].pass_due = 1'b0;
         md.m[p0.trk].in_pipe  = 1'b1;
@@ -1934,7 +2005,7 @@ module tb_trackers;
       end
       if (!ans_msg_now.final_shared && md.m[t].plan.snoop_op == NB_SNP_SHARED) begin
         md.m[t].cleanup          = 1'b1;
-        md.m[t].rec.cleanup_core = nb_core_t'(c);
+        md.m[t].cleanup_core     = nb_core_t'(c);
       end
       if (md.m[t].plan.snoop_owner && !ans_msg_now.has_data && t < NB_MSHRS) begin
         md.m[t].rd_need   = 1'b1;
@@ -2428,6 +2499,67 @@ module tb_trackers;
       tb_util::fail($sformatf("%0d SNPs sent, expected 16", snps_sent - snps_before));
   endtask
 
+  // The request store. One MSHR serves two owners with different rows, and
+  // each owner's data pass reads its own row back. Then a reset, and the
+  // first request after it takes an MSHR whose row still holds an older one.
+  task automatic test_payload_store();
+    int           first;
+    int           again;
+    int           after;
+    nb_trk_plan_t plan;
+    int           first_before;
+    int           reuse_before;
+    int           reset_before;
+    quiet_knobs();
+    $display("[%0d] request store", cycle);
+    first_before = rec_first_checks;
+    reuse_before = rec_reuse_checks;
+    plan           = plan_miss();
+    plan.data_pass = 1'b1;
+
+    force_row_valid = 1'b1;
+    force_row       = '{part: 4'd2, stash: 1'b0, maint_inval: 1'b0, amo_reserved: 1'b0,
+                        amo_misaligned: 1'b0};
+    push_req(NB_SRC_CORE, NB_OP_READ_UNIQUE, 3, 12);
+    wait_alloc(first);
+    force_plan[first].valid = 1'b1;
+    force_plan[first].plan  = plan;
+    wait_idle(3000, "first owner of an MSHR");
+
+    force_row = '{part: 4'd9, stash: 1'b1, maint_inval: 1'b1, amo_reserved: 1'b0,
+                  amo_misaligned: 1'b0};
+    push_req(NB_SRC_IO, NB_OP_READ_UNIQUE, 4, 13);
+    wait_alloc(again);
+    force_plan[again].valid = 1'b1;
+    force_plan[again].plan  = plan;
+    wait_idle(3000, "second owner of an MSHR");
+    if (again != first) tb_util::fail($sformatf("MSHR %0d taken, expected %0d again", again, first));
+    if (rec_reuse_checks == reuse_before) tb_util::fail("no pass of a reused MSHR read the store");
+
+    // The request waits in its queue across the reset and issues in the
+    // first cycle after it
+    reset_before = rec_after_reset_checks;
+    force_row    = '{part: 4'd5, stash: 1'b0, maint_inval: 1'b0, amo_reserved: 1'b0,
+                     amo_misaligned: 1'b1};
+    env_on = 1'b0;
+    push_req(NB_SRC_CORE, NB_OP_ATOMIC, 6, 14);
+    apply_reset(3);
+    env_on = 1'b1;
+    wait_alloc(after);
+    force_plan[after].valid = 1'b1;
+    force_plan[after].plan  = plan;
+    wait_idle(3000, "allocation after reset");
+    force_row_valid = 1'b0;
+    if (log_alloc_cycle[after] > log_reset_cycle + 2) begin
+      tb_util::fail($sformatf("first request after reset taken %0d cycles late",
+                              log_alloc_cycle[after] - log_reset_cycle));
+    end
+    if (rec_after_reset_checks < reset_before + 2) begin
+      tb_util::fail("the first pass and the data pass after reset were not both checked");
+    end
+    if (rec_first_checks < first_before + 3) tb_util::fail("first passes were not checked");
+  endtask
+
   task automatic random_phase(int cycles, int lines, int reset_at);
     $display("[%0d] random phase on %0d lines", cycle, lines);
     k_random = 1'b1;
@@ -2479,6 +2611,17 @@ module tb_trackers;
     front_retire_total = 0;
     rearm_total        = 0;
     retry_total        = 0;
+    rec_first_checks   = 0;
+    rec_store_checks   = 0;
+    rec_reuse_checks   = 0;
+    rec_after_reset_checks = 0;
+    log_reset_cycle    = 0;
+    for (int m = 0; m < NB_MSHRS; m++) begin
+      row_q[m]             = '0;
+      row_seen[m]          = 1'b0;
+      row_reused[m]        = 1'b0;
+      taken_since_reset[m] = 0;
+    end
     drive_idle();
     apply_reset(4);
     env_on = 1'b1;
@@ -2491,6 +2634,7 @@ module tb_trackers;
     test_cleanup();
     test_snoop_count();
     test_front_retire();
+    test_payload_store();
 
     random_phase(4000, 8, -1);
     random_phase(4000, 64, 1500);
@@ -2508,9 +2652,12 @@ module tb_trackers;
     $display("P4 insertions behind passed trackers %0d, stale re-passes %0d", behind_total,
              stale_total);
     $display("retirements beside a squashed P1 lookup of the line %0d", squash_retire_total);
+    $display("P1 records: %0d first passes, %0d store reads, %0d of a reused MSHR, %0d after reset",
+             rec_first_checks, rec_store_checks, rec_reuse_checks, rec_after_reset_checks);
     if (fwd_total == 0 || link_total == 0 || displace_total == 0 || cleanup_passes == 0 ||
         retry_total == 0 || rearm_total == 0 || front_retire_total == 0 || behind_total == 0 ||
-        squash_retire_total == 0) begin
+        squash_retire_total == 0 || rec_first_checks == 0 || rec_store_checks == 0 ||
+        rec_reuse_checks == 0 || rec_after_reset_checks == 0) begin
       tb_util::fail("the random streams missed a case they are meant to reach");
     end
     finish_test();
