@@ -45,8 +45,7 @@ module tb_tag_pipe;
   logic                  trk_pipe_cam_hit_p1;
   nb_trk_t               trk_pipe_cam_tail_p1;
   logic                  trk_pipe_cam_fwd_p1;
-  nb_trk_t               pipe_trk_rec_id;
-  nb_trk_rec_t           trk_pipe_rec;
+  nb_pipe_rec_t          trk_pipe_rec_p1;
   nb_trk_own_t           trk_pipe_own              [NB_TRACKERS];
   logic                  pipe_trk_upd_valid_p4;
   nb_trk_t               pipe_trk_upd_id_p4;
@@ -57,6 +56,7 @@ module tb_tag_pipe;
   nb_trk_plan_t          pipe_trk_alloc_plan_p4;
   logic                  pipe_trk_spare_free_p4;
   nb_trk_t               pipe_trk_spare_free_id_p4;
+  nb_line_addr_t         pipe_io_line_p4;
   logic                  pipe_dat_req_valid_p4     [          2];
   nb_bank_req_t          pipe_dat_req_p4           [          2];
   logic                  pipe_reg_err_valid_p4;
@@ -99,8 +99,7 @@ module tb_tag_pipe;
     .trk_pipe_cam_tail_p1     (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1      (trk_pipe_cam_fwd_p1),
     .trk_pipe_stale_p1        (1'b0),
-    .pipe_trk_rec_id          (pipe_trk_rec_id),
-    .trk_pipe_rec             (trk_pipe_rec),
+    .trk_pipe_rec_p1          (trk_pipe_rec_p1),
     .trk_pipe_own             (trk_pipe_own),
     .pipe_trk_upd_valid_p4    (pipe_trk_upd_valid_p4),
     .pipe_trk_upd_id_p4       (pipe_trk_upd_id_p4),
@@ -111,6 +110,7 @@ module tb_tag_pipe;
     .pipe_trk_alloc_plan_p4   (pipe_trk_alloc_plan_p4),
     .pipe_trk_spare_free_p4   (pipe_trk_spare_free_p4),
     .pipe_trk_spare_free_id_p4(pipe_trk_spare_free_id_p4),
+    .pipe_io_line_p4          (pipe_io_line_p4),
     .pipe_dat_req_valid_p4    (pipe_dat_req_valid_p4),
     .pipe_dat_req_p4          (pipe_dat_req_p4),
     .pipe_reg_err_valid_p4    (pipe_reg_err_valid_p4),
@@ -185,7 +185,8 @@ module tb_tag_pipe;
       "sf_ue",
       "poison",
       "reset",
-      "first_cycle_issue"
+      "first_cycle_issue",
+      "read_amo_flags"
   };
 
   function automatic void hit(string name);
@@ -404,8 +405,8 @@ module tb_tag_pipe;
     bit          valid;
     bit          proceed;
     int          p2_cycle;
-    nb_pipe_op_t op;
-    nb_trk_rec_t rec;
+    nb_pipe_op_t  op;
+    nb_pipe_rec_t rec;
     bit          cam_hit;
     nb_trk_t     cam_tail;
     bit          cam_fwd;
@@ -1006,6 +1007,26 @@ module tb_tag_pipe;
 
   tstate_e         tstate           [NB_TRACKERS];
   nb_trk_rec_t     trec             [NB_TRACKERS];
+  nb_core_t        tcleanup         [NB_TRACKERS];
+
+  // What the tracker file shows the pipe of a tracker's record at P1
+  function automatic nb_pipe_rec_t pipe_rec_of(int t);
+    nb_pipe_rec_t r;
+    r.op             = trec[t].op;
+    r.core           = trec[t].core;
+    r.txn            = trec[t].txn;
+    r.part           = trec[t].part;
+    r.cls            = trec[t].cls;
+    r.dead           = trec[t].dead;
+    r.dirty          = trec[t].dirty;
+    r.stash          = trec[t].stash;
+    r.maint          = trec[t].maint;
+    r.maint_inval    = trec[t].maint_inval;
+    r.amo_reserved   = trec[t].amo_reserved;
+    r.amo_misaligned = trec[t].amo_misaligned;
+    r.cleanup_core   = tcleanup[t];
+    return r;
+  endfunction
   nb_pipe_opcode_e tpass_op         [NB_TRACKERS];
   bit              tpass_repass     [NB_TRACKERS];
   bit              tin_cam          [NB_TRACKERS];
@@ -1177,13 +1198,13 @@ module tb_tag_pipe;
   bit          cam_next_hit;
   nb_trk_t     cam_next_tail;
   bit          cam_next_fwd;
-  nb_trk_rec_t rec_next;
+  nb_pipe_rec_t rec_next;
 
   always @(posedge clk) begin
     trk_pipe_cam_hit_p1  <= cam_next_hit;
     trk_pipe_cam_tail_p1 <= cam_next_tail;
     trk_pipe_cam_fwd_p1  <= cam_next_fwd;
-    trk_pipe_rec         <= rec_next;
+    trk_pipe_rec_p1      <= rec_next;
   end
 
   int idle_pct = 15;
@@ -1257,6 +1278,11 @@ module tb_tag_pipe;
       trec[t].txn = nb_txn_t'(rnd(0, 63));
       trec[t].line = r.line;
       trec[t].part = nb_part_t'(rnd(0, 15));
+      // A read or an Upgrade never asks for an error answer, whatever its
+      // atomic flags say
+      trec[t].amo_reserved = rnd(0, 3) == 0;
+      trec[t].amo_misaligned = rnd(0, 3) == 0;
+      tcleanup[t] = '0;
       tpass_op[t] = r.op;
       tpass_repass[t] = 1'b0;
       tlife[t] = r.life;
@@ -1279,12 +1305,12 @@ module tb_tag_pipe;
     arb_pipe_op_p0 = op;
     p0.valid = 1'b1;
     p0.op = op;
-    p0.rec = trec[t];
+    p0.rec = pipe_rec_of(t);
     cam_lookup(op.line, t, p0.cam_hit, p0.cam_tail, p0.cam_fwd);
     cam_next_hit = p0.cam_hit;
     cam_next_tail = p0.cam_tail;
     cam_next_fwd = p0.cam_fwd;
-    rec_next = trec[t];
+    rec_next = pipe_rec_of(t);
     hit(take_trk ? "issue_tracker" : "issue_core");
   endtask
 
@@ -1310,7 +1336,6 @@ module tb_tag_pipe;
     if (pipe_trk_cam_valid_p1 !== !p.op.repass) fail("CAM lookup valid");
     if (pipe_trk_cam_line_p1 !== p.op.line || pipe_trk_cam_id_p1 !== p.op.trk)
       fail("CAM lookup key");
-    if (pipe_trk_rec_id !== p.op.trk) fail("record read ID");
 
     conflict = 1'b0;
     for (int s = 2; s <= 5; s++) begin
@@ -1387,6 +1412,11 @@ module tb_tag_pipe;
     lset = llc_set_of(p.op.line);
     sset = sf_set_of(p.op.line);
 
+    if (pipe_io_line_p4 !== p.op.line) fail("P4 line to the I/O port");
+    if ((p.rec.amo_reserved || p.rec.amo_misaligned) &&
+        (p.op.op inside {NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE})) begin
+      hit("read_amo_flags");
+    end
     if (pipe_trk_upd_valid_p4 !== e.upd_valid || pipe_trk_upd_id_p4 !== p.op.trk)
       fail("plan valid or ID");
     if (pipe_trk_upd_plan_p4 !== e.plan) begin
@@ -1487,7 +1517,7 @@ module tb_tag_pipe;
       if (e.plan.snoop_owner && e.plan.snoop_op == NB_SNP_SHARED && rnd(0, 3) == 0) begin
         tnext[t] = NEXT_CLEANUP;
         for (int c = 0; c < 16; c++)
-        if (e.plan.snoop_targets[c]) trec[t].cleanup_core = nb_core_t'(c);
+        if (e.plan.snoop_targets[c]) tcleanup[t] = nb_core_t'(c);
       end
       if ((e.plan.bank_write || e.plan.mem_write) && t >= WbbFirst) tfwd_ok[t] = (rnd(0, 1) == 1);
     end
@@ -1738,6 +1768,7 @@ module tb_tag_pipe;
     for (int t = 0; t < NB_TRACKERS; t++) begin
       free_tracker(t);
       trec[t] = '0;
+      tcleanup[t] = '0;
       tseq[t] = 0;
       tpass_repass[t] = 1'b0;
     end
