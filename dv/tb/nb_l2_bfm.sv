@@ -128,6 +128,9 @@ module nb_l2_bfm
   int unsigned                        prefetch_pct = 5;
   int unsigned                        evict_pct = 3;
   int unsigned                        atomic_pct = 0;
+  // +req_noise fills the fields that reads and Upgrades leave undefined
+  // (atomic fields, address bits [5:0]) with random values
+  bit                                 req_noise = $test$plusargs("req_noise");
 
   // State
   line_t                              lines                [nb_line_addr_t];
@@ -361,6 +364,13 @@ module nb_l2_bfm
     msg.amo_dword   = (op == NB_REQ_ATOMIC) ? amo_dword : 1'b0;
     msg.amo_operand = (op == NB_REQ_ATOMIC) ? value : '0;
     msg.amo_compare = (op == NB_REQ_ATOMIC) ? amo_compare : '0;
+    if (req_noise && op != NB_REQ_ATOMIC) begin
+      msg.addr[NB_LINE_OFFSET_W-1:0] = NB_LINE_OFFSET_W'($urandom());
+      msg.amo_op                     = nb_amo_op_e'($urandom_range(7, 0));
+      msg.amo_dword                  = 1'($urandom());
+      msg.amo_operand                = {$urandom(), $urandom()};
+      msg.amo_compare                = {$urandom(), $urandom()};
+    end
     req_q.push_back(msg);
 
     if (op == NB_REQ_ATOMIC) begin
