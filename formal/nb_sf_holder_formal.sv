@@ -7,7 +7,7 @@ module nb_sf_holder_formal
   parameter int unsigned LLC_SETS = NB_LLC_SETS_PNR
 ) (
   input nb_pipe_op_t   op,
-  input nb_trk_rec_t   rec,
+  input nb_pipe_rec_t  rec,
   input logic          fwd,
   input nb_trk_t       fwd_wbb,
   input nb_llc_row_t   llc_row,
@@ -134,10 +134,10 @@ module nb_sf_holder_formal
     end
   end
 
-  // Passes that hold a tracker read their core and line from its record
+  // Passes that hold a tracker read their core from its record, and the
+  // line travels with the operation
   always_comb begin
     if (op.op != NB_OP_SCRUB && op.op != NB_OP_MAINT_SETWAY) begin
-      assume (rec.line == op.line);
       assume (rec.core == op.core);
     end
   end

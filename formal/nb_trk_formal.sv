@@ -141,7 +141,7 @@ module nb_trk_formal
   nb_trk_t        trk_pipe_cam_tail_p1;
   logic           trk_pipe_cam_fwd_p1;
   logic           trk_pipe_stale_p1;
-  nb_trk_rec_t    trk_pipe_rec;
+  nb_pipe_rec_t   trk_pipe_rec_p1;
   nb_trk_own_t    trk_pipe_own          [NT];
   logic           pipe_trk_upd_valid_p4;
   nb_trk_t        pipe_trk_upd_id_p4;
@@ -184,13 +184,12 @@ module nb_trk_formal
   nb_err_evt_t    trk_reg_err;
 
   nb_mshr_vec_t   trk_mod_want;
-  nb_mod_req_t    trk_mod_payload       [NB_MSHRS];
+  nb_mod_ctl_t    trk_mod_payload       [NB_MSHRS];
   logic           mod_trk_done_valid;
   nb_trk_t        mod_trk_done_id;
   nb_mshr_vec_t   trk_io_ready;
   nb_mshr_vec_t   trk_io_poison;
   nb_mshr_vec_t   trk_io_retire;
-  nb_line_addr_t  trk_io_line           [NB_MSHRS];
 
   nb_trackers u_dut (
     .clk                       (clk),
@@ -232,8 +231,7 @@ module nb_trk_formal
     .trk_pipe_cam_tail_p1      (trk_pipe_cam_tail_p1),
     .trk_pipe_cam_fwd_p1       (trk_pipe_cam_fwd_p1),
     .trk_pipe_stale_p1         (trk_pipe_stale_p1),
-    .pipe_trk_rec_id           ('0),
-    .trk_pipe_rec              (trk_pipe_rec),
+    .trk_pipe_rec_p1           (trk_pipe_rec_p1),
     .trk_pipe_own              (trk_pipe_own),
     .pipe_trk_upd_valid_p4     (pipe_trk_upd_valid_p4),
     .pipe_trk_upd_id_p4        (pipe_trk_upd_id_p4),
@@ -285,8 +283,7 @@ module nb_trk_formal
     .trk_io_ready              (trk_io_ready),
     .trk_io_poison             (trk_io_poison),
     .io_trk_done               (any_io_done),
-    .trk_io_retire             (trk_io_retire),
-    .trk_io_line               (trk_io_line)
+    .trk_io_retire             (trk_io_retire)
   );
 
   // Retirement is not seen at the ports of a WBB, so it is read inside
@@ -762,7 +759,7 @@ module nb_trk_formal
 
   assign ing_trk_ack_valid = rst_n && any_ack;
   assign ing_trk_ack.trk   = any_ack_trk;
-  assign ing_trk_ack.core  = any_ack_trk < nb_trk_t'(NT) ? u_dut.rec[any_ack_trk].core : '0;
+  assign ing_trk_ack.core  = any_ack_trk < nb_trk_t'(NT) ? u_dut.rec_core[any_ack_trk] : '0;
 
   always_comb begin
     for (int b = 0; b < NB_BANKS; b++) begin

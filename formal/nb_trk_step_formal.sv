@@ -37,7 +37,6 @@ module nb_trk_step_formal
   input logic          cam_valid,
   input nb_line_addr_t cam_line,
   input nb_trk_t       cam_id,
-  input nb_trk_t       rec_id,
   input logic          upd_valid,
   input nb_trk_t       upd_id,
   input nb_trk_plan_t  upd_plan,
@@ -117,7 +116,7 @@ module nb_trk_step_formal
   nb_trk_t       cam_tail;
   logic          cam_fwd;
   logic          stale;
-  nb_trk_rec_t   rec_out;
+  nb_pipe_rec_t  rec_out;
   nb_trk_own_t   own          [NT];
   logic          copy_valid;
   nb_trk_t       copy_src;
@@ -136,11 +135,10 @@ module nb_trk_step_formal
   logic          err_valid;
   nb_err_evt_t   err;
   nb_mshr_vec_t  mod_want;
-  nb_mod_req_t   mod_payload  [NB_MSHRS];
+  nb_mod_ctl_t   mod_payload  [NB_MSHRS];
   nb_mshr_vec_t  io_ready;
   nb_mshr_vec_t  io_poison;
   nb_mshr_vec_t  io_retire;
-  nb_line_addr_t io_line      [NB_MSHRS];
 
   nb_trackers u_dut (
     .clk                       (clk),
@@ -182,8 +180,7 @@ module nb_trk_step_formal
     .trk_pipe_cam_tail_p1      (cam_tail),
     .trk_pipe_cam_fwd_p1       (cam_fwd),
     .trk_pipe_stale_p1         (stale),
-    .pipe_trk_rec_id           (rec_id),
-    .trk_pipe_rec              (rec_out),
+    .trk_pipe_rec_p1           (rec_out),
     .trk_pipe_own              (own),
     .pipe_trk_upd_valid_p4     (upd_valid),
     .pipe_trk_upd_id_p4        (upd_id),
@@ -235,8 +232,7 @@ module nb_trk_step_formal
     .trk_io_ready              (io_ready),
     .trk_io_poison             (io_poison),
     .io_trk_done               (io_done),
-    .trk_io_retire             (io_retire),
-    .trk_io_line               (io_line)
+    .trk_io_retire             (io_retire)
   );
 
   // ---------------------------------------------------------------------
@@ -263,7 +259,7 @@ module nb_trk_step_formal
                      (alloc_valid && alloc_id == nb_trk_t'(t));
       granted[t]   = arb_grant && arb_grant_id == nb_trk_t'(t);
       ack_in[t]    = ing_ack_valid && ing_ack.trk == nb_trk_t'(t) && u_dut.ack_expect[t] &&
-                     u_dut.rec[t].core == ing_ack.core;
+                     u_dut.rec_core[t] == ing_ack.core;
       answer_in[t] = ing_answer_valid && ing_answer.trk == nb_trk_t'(t) &&
                      u_dut.snp_wait[t][ing_answer.core];
       rd_in[t]     = rd_done && rd_done_id == nb_trk_t'(t);

@@ -6,7 +6,7 @@ depth 6
 smtbmc yices
 
 [script]
-read_slang -D NB_FORMAL_TRACKERS nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_step_formal.sv --top nb_trk_step_formal
+read_slang -D NB_FORMAL_TRACKERS nb_pkg.sv nb_io_pkg.sv nb_trk_pkg.sv nb_trk_prefix_or.sv nb_trk_find_first.sv nb_trk_rr_pick.sv nb_trk_slot.sv nb_trk_cam.sv nb_trk_alloc.sv nb_trk_table.sv nb_trk_complete.sv nb_trk_errors.sv nb_ram_1r1w.sv nb_trk_req_store.sv nb_snoop_engine.sv nb_trackers.sv nb_trk_step_formal.sv --top nb_trk_step_formal
 prep -top nb_trk_step_formal
 
 [files]
@@ -22,6 +22,8 @@ prep -top nb_trk_step_formal
 ../rtl/nb_trk_table.sv
 ../rtl/nb_trk_complete.sv
 ../rtl/nb_trk_errors.sv
+../rtl/nb_ram_1r1w.sv
+../rtl/nb_trk_req_store.sv
 ../rtl/nb_snoop_engine.sv
 ../rtl/nb_trackers.sv
 nb_trk_step_formal.sv
