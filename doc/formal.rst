@@ -91,7 +91,7 @@ Assumptions
 The SF harness assumes rows as the specification's invariants leave them: an
 invalid entry is all zero, a valid entry has at least one holder, a tag sits
 in at most one way of its set, and X means exactly one holder. A pass that
-holds a tracker carries its record's line and core. Uncorrectable tag and SF
+holds a tracker carries its record's core. Uncorrectable tag and SF
 errors are tied off, because an SF double-bit error drops the entry by design
 (see Errors in the interface specification).
 

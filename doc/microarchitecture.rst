@@ -58,14 +58,19 @@ Trackers
 
 Tracker IDs 0 to 47 are MSHRs and 48 to 79 are write-back buffers (WBBs).
 Every operation owns one tracker from P0, or from WB intake for a write-back,
-until it retires. The tracker file keeps a request record (``nb_trk_rec_t``)
-and a plan (``nb_trk_plan_t``) for each.
+until it retires. The tracker file keeps a plan (``nb_trk_plan_t``) for each,
+and the part of its request record (``nb_trk_rec_t``) that control reads
+every cycle. The rest of an MSHR's request sits in two small arrays, the
+request store of the tracker file and the operand store of the modify step
+(see `Payload store`_).
 
 Allocation happens in three places, and each takes its ID from a registered
 free list so that two allocators never pick the same tracker in one cycle:
 
-* The arbiter takes the lowest free MSHR at P0 for a core request and writes
-  its record (``arb_trk_alloc_p0``). MSHR quotas are checked from
+* The arbiter takes the lowest free MSHR at P0 for a core request, an I/O
+  line operation or a maintenance line pass, and writes its record
+  (``arb_trk_alloc_p0``) and its operand row (``arb_mod_alloc_p0``). MSHR
+  quotas are checked from
   ``trk_arb_mshr_free_cnt`` and ``trk_arb_core_busy``: core c may take an MSHR
   when it holds none (its reserved one), or when the free count is larger than
   the number of cores that hold none.
@@ -658,12 +663,15 @@ planted fault in the CompAck check (``formal/faults/ack_ignored.patch``)
 names the old record in its context, so it is made again against the new
 ``nb_trackers``.
 ``tb_trackers`` checks ``trk_pipe_rec_p1`` in the cycle after each grant or
-allocation it drives. A top-level run of ``top_random_16core`` with
-``+req_noise`` makes every L2 model fill the ``amo_*`` fields and address
-bits [5:0] of its reads and Upgrades with random values, and any error
-answer to them fails the test. ``top_amo_reserved_log`` sends a reserved
-atomic on one line and, in the next cycles, reads of other lines, and
-checks the line in the first-error record.
+allocation it drives. ``tb_tag_pipe`` sets ``amo_reserved`` and
+``amo_misaligned`` at random in the records of reads and Upgrades and
+expects their usual plans, and it checks ``pipe_io_line_p4`` against the
+line of every P4 pass. The record checker asserts that the line of every
+P1 operation that holds a tracker is its record's line, so the line that
+the I/O port logs with a reserved atomic is that atomic's. A top-level run
+of ``top_random_16core`` with ``+req_noise`` makes every L2 model fill the
+``amo_*`` fields and address bits [5:0] of its reads and Upgrades with
+random values, and any error answer to them fails the test.
 
 Pipeline
 --------
@@ -899,7 +907,10 @@ way from the first pass (on a hit) until the data pass has queued its write,
 so no victim choice or set/way walk can take it in between.
 
 The modify step takes one MSHR at a time from a round-robin slot and reads
-the beat that holds an atomic's word, or both beats of an I/O write. A read is
+the beat that holds an atomic's word, or both beats of an I/O write. The slot
+holds the MSHR's 9-bit control (``nb_mod_ctl_t``), and its load reads the
+atomic's operation and operands from the operand store
+(``u_modify.u_operand_ram``) in time for ALU stage 1. A read is
 issued only while the four-entry write-back FIFO has room held for it, so the
 three ALU stages never stall. Merged I/O beats pass through the ALU with the
 reserved operation code, which writes the old word back unchanged, so both
@@ -1012,7 +1023,10 @@ Signal                          Type                   From, to     Meaning
 ``arb_trk_alloc_p0``            logic                  arb,trk      MSHR taken for a core request, an I/O line
                                                                     operation or a maintenance line pass
 ``arb_trk_alloc_id_p0``         nb_trk_t               arb,trk
-``arb_trk_alloc_rec_p0``        nb_trk_rec_t           arb,trk
+``arb_trk_alloc_rec_p0``        nb_trk_rec_t           arb,trk      its record, without operands
+``arb_mod_alloc_p0``            logic                  arb,modify   an MSHR is taken, write its operand row
+``arb_mod_alloc_id_p0``         logic [5:0]            arb,modify
+``arb_mod_args_p0``             nb_amo_args_t          arb,modify   atomic operands, zero for any other request
 ``arb_trk_spare_take_p0``       logic                  arb,trk      spare WBB reserved
 ``arb_trk_spare_id_p0``         nb_trk_t               arb,trk
 ==============================  =====================  ===========  ==================================================
@@ -1029,8 +1043,7 @@ Signal                          Type                   From, to     Meaning
 ``trk_pipe_cam_hit_p1``         logic                  trk,pipe     same-cycle answer
 ``trk_pipe_cam_tail_p1``        nb_trk_t               trk,pipe
 ``trk_pipe_cam_fwd_p1``         logic                  trk,pipe     the tail is a WBB that can forward
-``pipe_trk_rec_id``             nb_trk_t               pipe,trk     record read port
-``trk_pipe_rec``                nb_trk_rec_t           trk,pipe     same-cycle answer
+``trk_pipe_rec_p1``             nb_pipe_rec_t          trk,pipe     record of the P1 operation, zero without tracker
 ``trk_pipe_own[80]``            nb_trk_own_t           trk,pipe     ways each tracker owns (registered)
 ``pipe_trk_upd_valid_p4``       logic                  pipe,trk     plan for the pass's tracker
 ``pipe_trk_upd_id_p4``          nb_trk_t               pipe,trk
@@ -1041,6 +1054,7 @@ Signal                          Type                   From, to     Meaning
 ``pipe_trk_alloc_plan_p4``      nb_trk_plan_t          pipe,trk
 ``pipe_trk_spare_free_p4``      logic                  pipe,trk     the spare was not needed
 ``pipe_trk_spare_free_id_p4``   nb_trk_t               pipe,trk
+``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, logged with a reserved atomic
 ==============================  =====================  ===========  ==================================================
 
 Data movement

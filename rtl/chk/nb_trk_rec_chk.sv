@@ -29,13 +29,14 @@ module nb_trk_rec_chk
     input nb_snp_answer_t ing_trk_snp_answer,
 
     // P1 and the state of the table
-    input logic         pipe_all_p1_valid,
-    input logic         p1_alloc_q,
-    input logic         p1_grant_q,
-    input nb_trk_t      p1_id_q,
-    input nb_pipe_rec_t trk_pipe_rec_p1,
-    input nb_trk_vec_t  busy,
-    input nb_trk_vec_t  pass_req
+    input logic          pipe_all_p1_valid,
+    input nb_p1_result_t pipe_all_p1_result,
+    input logic          p1_alloc_q,
+    input logic          p1_grant_q,
+    input nb_trk_t       p1_id_q,
+    input nb_pipe_rec_t  trk_pipe_rec_p1,
+    input nb_trk_vec_t   busy,
+    input nb_trk_vec_t   pass_req
 );
 
   // ---------------------------------------------------------------------
@@ -113,6 +114,11 @@ module nb_trk_rec_chk
   assert property (@(posedge clk) disable iff (!rst_n) p1_own |-> trk_pipe_rec_p1 == expected(
       p1_id_q
   ));
+  // The line that the pipe carries (and logs with a reserved atomic at P4)
+  // is the line of the operation's tracker
+  a_p1_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    p1_own |-> pipe_all_p1_result.op.line == copy_q[p1_id_q].line);
   a_p1_record_none :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(p1_alloc_q || p1_grant_q) |-> trk_pipe_rec_p1 == '0);
