@@ -267,7 +267,8 @@ one cycle. WBB records stay in flops whole.
 The request store (``u_trk.u_req_store``, module ``nb_trk_req_store``) holds
 what only the pipe reads of an MSHR. It is written in the P0 cycle that takes
 the MSHR and read in the P0 cycle that grants the MSHR a pass, so the row sits
-in a register when P1 starts. The operand store (``u_modify.u_operand_ram``)
+in a register when P1 starts. The operand store (``u_modify.u_operand_ram``,
+module ``nb_amo_operands``)
 holds an atomic's operation and operands, which only the modify step reads. It
 is written in the same P0 cycle as the request store and read in the cycle in
 which the modify step's request slot loads the MSHR.
@@ -559,10 +560,11 @@ selects the P0 line that addresses the tag macros one 80-to-1 select later,
 so the new path is no longer than the row address path that P0 already has.
 The read select ends at the wrapper's output register. The arbiter's two new
 bits add two gate levels after the core message select on the way to the
-store's write data, and the operands take the same select to the macro data
-pins. The operand store's read address comes from the modify slot's
-round-robin pick, and its enable from the slot's free term, which also
-enables the slot register. The Liberty view
+store's write data. The operand row takes the same select and is then
+registered in ``u_modify``, so the macro's write pins see a flop. The
+operand store's read address is the modify slot's load vector (its
+round-robin pick gated by the slot's free term, which also enables the slot
+register), encoded to an MSHR number in ``nb_amo_operands``. The Liberty view
 of ``fakeregfile_64x64`` gives 218 ps from clock to data, but we plan on a
 whole cycle, so that a real register file fits. No stage is added. A hit
 still takes its DAT header from P4, so ``top_hit_latency`` stays at 11
