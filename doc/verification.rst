@@ -75,7 +75,9 @@ The unit testbenches each have their own model of the unit's rules.
      - The tag pipeline with the testbench playing the arbiter and the
        trackers
    * - ``tb_trackers``
-     - The tracker file against a tracker model
+     - The tracker file against a tracker model, and the pipe's record of
+       every P1 operation: first passes, passes of an MSHR taken again with
+       another request, and the first request after a reset
    * - ``tb_line_buf``
      - Every writer and reader port of the line buffers against a copy of
        every line
@@ -140,6 +142,9 @@ Coherence flows
    * - ``top_random_16core`` (seeds 1 to 4)
      - Sixteen cores over more lines than the SF and LLC hold, backpressure
        on every channel, reordering memory
+   * - ``top_random_16core`` (seed 9, ``+req_noise``)
+     - The same, with random atomic fields and address bits [5:0] in every
+       read and Upgrade, which draw no error answer
    * - ``top_random_hot`` (seeds 1 to 4)
      - Sixteen cores on two LLC sets and four SF sets, so back-invalidations,
        chains and forwards happen all the time
