@@ -268,10 +268,10 @@ The request store (``u_trk.u_req_store``, module ``nb_trk_req_store``) holds
 what only the pipe reads of an MSHR. It is written in the P0 cycle that takes
 the MSHR and read in the P0 cycle that grants the MSHR a pass, so the row sits
 in a register when P1 starts. The operand store (``u_modify.u_operand_ram``,
-module ``nb_amo_operands``)
-holds an atomic's operation and operands, which only the modify step reads. It
-is written in the same P0 cycle as the request store and read in the cycle in
-which the modify step's request slot loads the MSHR.
+module ``nb_amo_operands``) holds an atomic's operation and operands, which
+only the modify step reads. It takes its row in the same P0 cycle as the
+request store, writes it one cycle later, and is read in the cycle in which
+the modify step's request slot loads the MSHR.
 
 Fields
 ^^^^^^
@@ -378,8 +378,9 @@ would then read partition 2 without stash and write in place or to memory
 instead of allocating. The operand store's write is registered once in
 ``u_modify`` and reaches the macro at P1, because ``arb_mod_alloc_p0`` is a
 late P0 result and the macro sits in another unit. Its row is first read
-after the MSHR's first plan at P4, so the extra cycle is never seen. The operand row is zero for anything but an
-atomic. No row is read before its tracker's allocation has written it.
+after the MSHR's first plan at P4, so the extra cycle is never seen. The
+operand row is zero for anything but an atomic. No row is read before its
+tracker's allocation has written it.
 Because P0 issues one operation per cycle, the request store sees a read or
 a write in a cycle but never both. The operand store can see both, on two
 different rows, when an MSHR is taken while the modify slot loads another.
