@@ -504,7 +504,7 @@ which are the packages it imports and the files of its instances.
    make -C syn unit UNIT=nb_issue_arb UNIT_FILES="rtl/nb_pkg.sv \
         rtl/nb_io_pkg.sv rtl/nb_maint_pkg.sv rtl/nb_issue_arb.sv"
    make -C syn unit UNIT=nb_trackers UNIT_FILES="rtl/nb_pkg.sv \
-        rtl/nb_io_pkg.sv $(cat rtl/trk.f)"
+        rtl/nb_io_pkg.sv rtl/nb_ram_1r1w.sv $(cat rtl/trk.f)"
 
 A unit run charges 900 ps to the far side of every port, on inputs and
 outputs alike. A path from an input port to an output port therefore gets
@@ -539,12 +539,11 @@ they are in the slice, without wires.
      - 44
      - 0
    * - nb_trackers
-     - 279.7
-     - port to port, ``pipe_trk_cam_line_p1`` to ``trk_io_retire``
-     - 493.1 (``pipe_trk_cam_line_p1`` to ``u_table.waiting``), 1,307.0
-       between registers
-     - 249,854
-     - 24,132
+     - 52.9
+     - ``pipe_trk_cam_line_p1`` to the ``succ`` flops of ``u_table``
+     - 52.9 (the same path), 907.4 between registers
+     - 187,509
+     - 17,319
      - 0
 
 No register-to-register path of the tag pipeline fails. Its P3 and P4 logic
@@ -581,19 +580,60 @@ before wires. It is a sum of unit figures, not a timed path, and only
 ``make synth`` times it whole.
 
 No register-to-register path of the trackers fails either. The worst one
-runs from the snoop engine's busy bits to the snoop-wait flops of the table
-with 1,307.0 ps to spare, and the worst figures of that run are port
-paths.
+runs from the line flops of the table to its ``succ`` flops with 907.4 ps to
+spare, and the worst figures of the run are port paths.
 
 The P1 round trip starts at ``p1_op_q`` in the tag pipeline, which drives
 ``pipe_trk_cam_line_p1`` directly. The trackers take about 650 ps from there
 to the chain tail (``trk_pipe_cam_tail_p1``), and the pipe adds 109 ps to
 ``pipe_all_p1_result`` and 350 ps to its P2 enables. Inside the trackers the
 same CAM result also gates the retirement pick (``retire_cand`` leaves out the
-trackers whose line P1 is looking up), and that path reaches the tracker table
-flops with 493.1 ps to spare after a 900 ps input budget that in the slice
-is only a clock-to-Q. The data bank was not run, because the tracker run
-alone took more than an hour to map on the loaded machine.
+trackers whose line P1 is looking up). The 650, 109 and 350 ps come from an
+earlier run of the trackers. In the current one the CAM input reaches the
+``succ`` flops of the table, through the link of a new chain member, with
+52.9 ps to spare after a 900 ps input budget that in the slice is only a
+clock-to-Q. The data bank was not run, because the tracker run alone took
+more than an hour to map on the loaded machine.
+
+The tracker file was run twice for the payload store (see the
+microarchitecture), with the command above, ``UNIT_TAG=nb_trackers_before``
+on the RTL before the change (without ``rtl/nb_ram_1r1w.sv``, which it did
+not use) and ``UNIT_TAG=nb_trackers_after`` on the RTL with it.
+
+.. list-table:: Tracker file before and after the payload store, WC before placement (slack in ps)
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Setup WNS
+     - Worst between registers
+     - Hold WNS
+   * - ``nb_trackers_before``
+     - 268,751
+     - 24,535
+     - -40.9
+     - 810.2
+     - -13.1
+   * - ``nb_trackers_after``
+     - 187,509
+     - 17,319
+     - 52.9
+     - 907.4
+     - -7.3
+
+The flops fell by 7,216, which is what the field widths give for this unit:
+the operands leave the table (6,624), the table keeps narrower rows (992),
+and the request store adds 400 (the 384-bit array, its read register and
+``p1_req_q``). The request store itself is 5,801 cells. The glue of the
+tracker file, which held the 80-to-1 select of the whole record, fell from
+74,583 cells to 36,288. In both runs the worst path starts at the input
+``pipe_trk_cam_line_p1`` under its 900 ps budget and ends at the ``succ``
+flops of the table. It failed by 40.9 ps before the change and meets timing
+after it. The operand store (three ``fakeregfile_64x64`` macros) and its
+write register sit in ``u_modify`` and are not part of this unit, and the
+slice has not been synthesized again. Hold before clock-tree synthesis
+fails on 10 endpoints in both runs.
 
 The runs of older RTL, made before the ingress and data bank changes above
 and before the virtual I/O clock, are kept here for the cell counts of the
