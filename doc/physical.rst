@@ -590,8 +590,9 @@ to the chain tail (``trk_pipe_cam_tail_p1``), and the pipe adds 109 ps to
 same CAM result also gates the retirement pick (``retire_cand`` leaves out the
 trackers whose line P1 is looking up). The 650, 109 and 350 ps come from an
 earlier run of the trackers. In the current one the CAM input reaches the
-``succ`` flops of the table, through the link of a new chain member, with
-52.9 ps to spare after a 900 ps input budget that in the slice is only a
+``succ`` flops of the table through the CAM, the MSHR retirement pick and
+the glue that places a tracker created at P4 in its chain, with 52.9 ps to
+spare after a 900 ps input budget that in the slice is only a
 clock-to-Q. The data bank was not run, because the tracker run alone took
 more than an hour to map on the loaded machine.
 
