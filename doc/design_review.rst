@@ -6,7 +6,8 @@ Before any design work, the architecture was reviewed by engineers who had no
 part in it and saw only the requirements and the architecture. They worked
 concrete cases through it and reported only faults they could show. Rows R1
 to R18 are that review. Rows S1 to S4 come from a second review of later
-changes to the architecture. Each row gives the failing case, its severity,
+changes to the architecture, and rows T1 to T5 from a review of the payload
+store of the tracker file (see the microarchitecture). Each row gives the failing case, its severity,
 the fix now in the design, and the test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
@@ -246,6 +247,51 @@ A failing test stays in ``make test`` and is listed in
        miss the damaged array and get no owner data return poison. Software
        or a full flush clears the marks.
      - ``top_tag_sf_ue_poison`` (passes, SF part and mark clear included)
+   * - T1
+     - ``amo_reserved`` and ``amo_misaligned`` were defined without regard to
+       the operation. A ReadShared whose undefined ``amo_op`` field holds 7,
+       or whose address has low bits set, would get ``NB_RSP_ERROR`` and a
+       logged protocol error.
+     - Serious
+     - Both flags are set only for atomics (and ``amo_reserved`` for a
+       reserved REQ op), and are zero in reads, Upgrades, I/O and maintenance
+       rows.
+     - ``top_random_16core`` seed 9 with ``+req_noise`` (passes),
+       ``tb_tag_pipe`` (passes, flags set at random on reads), assertion
+       ``a_amo_flags_atomic``
+   * - T2
+     - The request store's write was tied to the description of
+       ``arb_trk_alloc_p0`` as a core request only. An MSHR that last held a
+       ReadUnique of partition 2 and is taken by a stash I/O write of
+       partition 9 would run its data pass with partition 2 and no stash.
+     - Serious
+     - The store is written on every MSHR taken, and the signal's meaning
+       says so.
+     - ``tb_trackers`` (passes, an MSHR taken by a core request and then by
+       an I/O request with another row), assertion ``a_store_written``
+   * - T3
+     - ``pipe_io_line_p4`` had no valid, so a reserved atomic at P4 followed
+       by a read of another line could log the read's line.
+     - Minor
+     - The I/O port registers the line in the cycle of the plan with
+       ``log_protocol``, which is the atomic's own P4 cycle.
+     - ``tb_tag_pipe`` (passes, the P4 line of every pass) and assertion
+       ``a_p1_line``. No test checks the logged address of a reserved
+       atomic (not yet written).
+   * - T4
+     - The checker compared all of the P1 record with a copy of the
+       allocation record, which carries no ``cleanup_core``.
+     - Minor
+     - The checker's copy of ``cleanup_core`` starts at zero and follows the
+       SnpShared answers that the table accepts.
+     - Assertion ``a_p1_record`` in every test, ``tb_trackers`` (passes)
+   * - T5
+     - The flop count left out ``p1_req_q`` and the request store's read
+       register.
+     - Minor
+     - The count includes them, and the operand store's write register too.
+     - ``make -C syn unit UNIT=nb_trackers`` (measured, see the physical
+       design)
 
 Testbench faults
 ================
