@@ -637,6 +637,12 @@ pipe record registers at P2, P3 and P4                                          
 total                                                                               -7,755
 ==================================================================================  ========
 
+Out of context the tracker file lost 7,216 flops (``make -C syn unit
+UNIT=nb_trackers``, see the physical design), which is what its own rows
+above add up to (the operands, the table rows, the request store and
+``p1_req_q`` with the read register). The other rows belong to
+``nb_amo_modify`` and ``nb_tag_pipe`` and have not been measured.
+
 The operand store adds three register-file macros. The P2 to P4 row counts
 only what hierarchical synthesis keeps, which is every bit of the old record
 while ``nb_decide`` keeps its whole record port.
