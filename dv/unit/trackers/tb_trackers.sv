@@ -571,6 +571,7 @@ module tb_trackers;
   longint        log_retire_cycle   [NB_TRACKERS];
   longint        log_wr_done_cycle  [NB_TRACKERS];
   longint        log_copy_done_cycle[NB_TRACKERS];
+  longint        log_aw_cycle       [NB_TRACKERS];
   int            last_alloc_trk;
   int            forced_taken;
   int            last_wb_trk;
@@ -588,6 +589,10 @@ module tb_trackers;
   int            front_retire_total;
   int            rearm_total;
   int            retry_total;
+  int            order_window_total;
+  int            order_aw_total;
+  int            stale_window_total;
+  int            stale_lookup_total;
 
   // ---------------------------------------------------------------------------
   // Device queues
@@ -1495,6 +1500,8 @@ module tb_trackers;
                               !op.is_alloc && md.blocked(op.trk)));
     end
 
+    if (!op.repass && stale_source(li) >= 0 && exp_tail != stale_source(li)) stale_lookup_total++;
+
     p1_fwd_now  = 1'b0;
     p1_tail_now = exp_tail;
     if (op.repass && trk_pipe_stale_p1) begin
@@ -1808,6 +1815,7 @@ module tb_trackers;
         md.m[p0.trk].rec        = arb_trk_alloc_rec_p0;
         md.m[p0.trk].pass_op    = arb_trk_alloc_rec_p0.op;
         log_alloc_cycle[p0.trk] = cycle;
+        log_aw_cycle[p0.trk]    = 0;
       end else begin
         md.m[p0.trk].pass_due = 1'b0;
         md.m[p0.trk].in_pipe  = 1'b1;
@@ -1824,6 +1832,7 @@ module tb_trackers;
       md.m[ing_id_now].rec        = ing_rec_now;
       md.m[ing_id_now].pass_op    = ing_rec_now.op;
       log_alloc_cycle[ing_id_now] = cycle;
+      log_aw_cycle[ing_id_now]    = 0;
       if (ing_rec_now.op == NB_OP_EVICT_NOTICE) begin
         md.m[ing_id_now].pass_due = 1'b1;
       end else begin
@@ -1892,6 +1901,7 @@ module tb_trackers;
       li                            = md.index_of(alloc_rec_now.line);
       md.m[alloc_id_now].spare      = 1'b0;
       md.m[alloc_id_now].created_p4 = 1'b1;
+      log_aw_cycle[alloc_id_now]    = 0;
       md.m[alloc_id_now].in_cam     = 1'b1;
       md.m[alloc_id_now].rec        = alloc_rec_now;
       md.m[alloc_id_now].pass_op    = alloc_rec_now.op;
@@ -1997,6 +2007,7 @@ module tb_trackers;
       end
     end
     if (trk_mem_wr_valid && mem_trk_wr_ready) begin
+      log_aw_cycle[int'(trk_mem_wr.trk)] = cycle;
       wr_q.push_back('{due: cycle + longint'(tb_util::rnd(1, k_wr_max)),
                      trk: int'(trk_mem_wr.trk), aux: 0});
     end
@@ -2061,6 +2072,44 @@ module tb_trackers;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Windows of the protocol-model cases, on the state at the start of the cycle
+
+  bit in_order_window[NB_TRACKERS];
+  bit in_stale_window[NB_TRACKERS];
+
+  // A draining WBB that could forward if it were the tail
+  function automatic int stale_source(int li);
+    if (md.chain[li].size() < 2) return -1;
+    if (md.fwd_ok(md.chain[li][0])) return md.chain[li][0];
+    return -1;
+  endfunction
+
+  task automatic count_windows();
+    for (int li = 0; li < Lines; li++) begin
+      bit first_owed;
+      int source;
+      first_owed = 1'b0;
+      source     = stale_source(li);
+      foreach (md.chain[li][k]) begin
+        int  t;
+        bit  owes;
+        bit  order;
+        bit  stale;
+        t     = md.chain[li][k];
+        owes  = md.m[t].dirty && (md.wr_pend(t) || md.dpass_pend(t) ||
+                                  (md.m[t].pass_due && md.m[t].pass_op == NB_OP_DATA_WRITE));
+        order = first_owed && owes;
+        stale = source >= 0 && t != source && md.m[t].dirty;
+        if (order && !in_order_window[t]) order_window_total++;
+        if (stale && !in_stale_window[t]) stale_window_total++;
+        in_order_window[t] = order;
+        in_stale_window[t] = stale;
+        if (md.wr_pend(t) && log_aw_cycle[t] == 0) first_owed = 1'b1;
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main loop, one pass per cycle at the falling edge
 
   always @(negedge clk) begin
@@ -2076,6 +2125,7 @@ module tb_trackers;
       decide_p1();
       #1;
       check_decisions();
+      count_windows();
       update_model();
       if (tb_util::errors >= 10) finish_test();
     end else begin
@@ -2428,6 +2478,273 @@ module tb_trackers;
       tb_util::fail($sformatf("%0d SNPs sent, expected 16", snps_sent - snps_before));
   endtask
 
+  // Plans used by the two protocol-model cases below
+  function automatic nb_trk_plan_t plan_drain();
+    nb_trk_plan_t plan;
+    plan           = '0;
+    plan.mem_write = 1'b1;
+    plan.send_rsp  = 1'b1;
+    plan.rsp_op    = NB_RSP_WB_ACK;
+    return plan;
+  endfunction
+
+  function automatic nb_trk_plan_t plan_owner_shared(int owner);
+    nb_trk_plan_t plan;
+    plan                    = '0;
+    plan.snoop_targets      = nb_core_mask_t'(1) << owner;
+    plan.snoop_op           = NB_SNP_SHARED;
+    plan.snoop_owner        = 1'b1;
+    plan.send_dat           = 1'b1;
+    plan.grant              = NB_MESI_S;
+    plan.mem_write_if_dirty = 1'b1;
+    plan.wait_compack       = 1'b1;
+    return plan;
+  endfunction
+
+  function automatic nb_trk_plan_t plan_back_inval(int holder);
+    nb_trk_plan_t plan;
+    plan                    = '0;
+    plan.snoop_targets      = nb_core_mask_t'(1) << holder;
+    plan.snoop_op           = NB_SNP_INVALIDATE;
+    plan.data_pass_if_dirty = 1'b1;
+    return plan;
+  endfunction
+
+  function automatic nb_trk_plan_t plan_victim();
+    nb_trk_plan_t plan;
+    plan           = '0;
+    plan.bank_read = 1'b1;
+    plan.mem_write = 1'b1;
+    return plan;
+  endfunction
+
+  // Data pass of a back-invalidation: into the LLC or to memory
+  function automatic nb_trk_plan_t plan_data(bit to_llc);
+    nb_trk_plan_t plan;
+    plan            = '0;
+    plan.bank_write = to_llc;
+    plan.own_llc    = to_llc;
+    plan.mem_write  = !to_llc;
+    return plan;
+  endfunction
+
+  // Newest tracker created at P4 for a line, or -1
+  function automatic int created_on(int line, int other);
+    for (int t = NB_MSHRS; t < NB_TRACKERS; t++) begin
+      if (t != other && md.m[t].busy && md.m[t].created_p4 && md.m[t].rec.line == line_of(line))
+        return t;
+    end
+    return -1;
+  endfunction
+
+  task automatic wait_plan(int t, int limit, string what);
+    int n;
+    n = 0;
+    while (!md.m[t].planned && n < limit) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!md.m[t].planned) tb_util::fail($sformatf("%s: tracker %0d never made its pass", what, t));
+  endtask
+
+  // Write order toward memory (rule 2 of the protocol models). A WriteBack of
+  // B drains to memory while AWREADY is low. A ReadShared of B matches it at
+  // P1 and forwards, but its plan meets a dirty X owner and drops the forward,
+  // so the read owes a write of B behind the WBB. Then a dirty victim of B
+  // waits for memory while a back-invalidation of B, placed behind it, gets
+  // dirty data and owes its data pass. In both windows the second write may
+  // leave only after the first, from the head of the chain.
+  task automatic test_write_order();
+    int wbb;
+    int rd;
+    int creator;
+    int victim;
+    int inval;
+    int wr_rate;
+    int windows;
+    quiet_knobs();
+    $display("[%0d] write order toward memory", cycle);
+    wr_rate  = k_rdy_wr;
+    k_rdy_wr = 0;
+    windows  = order_window_total;
+
+    // Forwarding read that ends up owing a write
+    push_wb(NB_OP_WRITE_BACK, 3, 41);
+    wait_wb(wbb);
+    force_plan[wbb].valid = 1'b1;
+    force_plan[wbb].plan  = plan_drain();
+    wait_plan(wbb, 200, "write order");
+    run_cycles(10);
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 5, 41);
+    wait_alloc(rd);
+    force_plan[rd].valid   = 1'b1;
+    force_plan[rd].plan    = plan_owner_shared(7);
+    force_answer_valid[rd] = 1'b1;
+    force_answer[rd]       = '{has_data: 1'b1, dirty: 1'b1, final_shared: 1'b1};
+    run_cycles(120);
+    if (!md.m[rd].dirty || !md.wr_pend(rd)) tb_util::fail("write order: the read owes no write of B");
+    if (log_aw_cycle[rd] != 0) tb_util::fail("write order: the read sent its AW ahead of the WBB");
+    k_rdy_wr = wr_rate;
+    wait_idle(3000, "write order, forwarding read");
+    force_answer_valid[rd] = 1'b0;
+    if (log_aw_cycle[wbb] == 0 || log_aw_cycle[rd] == 0) begin
+      tb_util::fail("write order: a write of B never left");
+    end else begin
+      order_aw_total += 2;
+      if (log_aw_cycle[rd] <= log_retire_cycle[wbb])
+        tb_util::fail("write order: the read's AW left before the WBB retired");
+    end
+
+    // Victim and back-invalidation of one line
+    k_rdy_wr = 0;
+    k_spare  = 100;
+    for (int t = NB_MSHRS; t < NB_TRACKERS; t++) begin
+      force_answer_valid[t] = 1'b1;
+      force_answer[t]       = '{has_data: 1'b1, dirty: 1'b1, final_shared: 1'b0};
+    end
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 2, 49);
+    wait_alloc(creator);
+    force_plan[creator].valid      = 1'b1;
+    force_plan[creator].plan       = plan_miss();
+    force_plan[creator].alloc      = 1'b1;
+    force_plan[creator].alloc_plan = plan_victim();
+    force_plan[creator].alloc_line = 41;
+    run_cycles(40);
+    victim = created_on(41, -1);
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 4, 57);
+    wait_alloc(creator);
+    force_plan[creator].valid      = 1'b1;
+    force_plan[creator].plan       = plan_miss();
+    force_plan[creator].alloc      = 1'b1;
+    force_plan[creator].alloc_plan = plan_back_inval(6);
+    force_plan[creator].alloc_line = 41;
+    run_cycles(40);
+    inval = created_on(41, victim);
+    if (victim < 0 || inval < 0) begin
+      tb_util::fail("write order: the victim or the back-invalidation of B was not created");
+    end else begin
+      force_plan[inval].valid = 1'b1;
+      force_plan[inval].plan  = plan_data(1'b0);
+      run_cycles(60);
+      if (!md.m[inval].dirty || !md.m[inval].pass_due || md.m[inval].pass_op != NB_OP_DATA_WRITE ||
+          !md.blocked(inval) || log_aw_cycle[inval] != 0) begin
+        tb_util::fail("write order: the back-invalidation's data pass is not waiting behind the victim");
+      end
+    end
+    k_rdy_wr = wr_rate;
+    wait_idle(3000, "write order, victim and back-invalidation");
+    for (int t = NB_MSHRS; t < NB_TRACKERS; t++) force_answer_valid[t] = 1'b0;
+    if (victim >= 0 && inval >= 0) begin
+      if (log_aw_cycle[victim] == 0 || log_aw_cycle[inval] == 0) begin
+        tb_util::fail("write order: a write of B never left");
+      end else begin
+        order_aw_total += 2;
+        if (log_aw_cycle[inval] <= log_retire_cycle[victim])
+          tb_util::fail("write order: the back-invalidation's AW left before the victim retired");
+      end
+    end
+    if (order_window_total < windows + 2)
+      tb_util::fail("write order: a second write of B was never owed behind the first");
+  endtask
+
+  // Forwarding only from the tail (rule 4 of the protocol models). A dirty
+  // WriteBack of B drains while AWREADY is low. A back-invalidation of B is
+  // placed behind it and gets newer dirty data. A ReadShared of B then finds
+  // the draining WBB, but the WBB is no longer the tail, so the read links
+  // behind the back-invalidation and is woken only after both have retired.
+  // A forwarding read also keeps a later read behind it until both it and
+  // its WBB have retired.
+  task automatic test_tail_forward();
+    int wbb;
+    int rd;
+    int late;
+    int creator;
+    int inval;
+    int wr_rate;
+    int fwd_before;
+    int windows;
+    int lookups;
+    quiet_knobs();
+    $display("[%0d] forwarding only from the tail", cycle);
+    wr_rate  = k_rdy_wr;
+    k_rdy_wr = 0;
+    k_spare  = 100;
+
+    // A later read waits for the forwarding read and its WBB
+    push_wb(NB_OP_WRITE_BACK, 3, 42);
+    wait_wb(wbb);
+    force_plan[wbb].valid = 1'b1;
+    force_plan[wbb].plan  = plan_drain();
+    wait_plan(wbb, 200, "tail forward");
+    run_cycles(10);
+    fwd_before = fwd_total;
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 5, 42);
+    wait_alloc(rd);
+    force_plan[rd].valid = 1'b1;
+    force_plan[rd].plan  = plan_forward(wbb);
+    if (fwd_total != fwd_before + 1)
+      tb_util::fail("tail forward: the read did not forward from the draining WBB");
+    push_req(NB_SRC_CORE, NB_OP_READ_UNIQUE, 6, 42);
+    wait_alloc(late);
+    force_plan[late].valid = 1'b1;
+    force_plan[late].plan  = plan_miss();
+    run_cycles(20);
+    if (fwd_total != fwd_before + 1)
+      tb_util::fail("tail forward: a read forwarded from a WBB that is not the tail");
+    k_rdy_wr = wr_rate;
+    wait_idle(3000, "tail forward, forwarding read");
+    if (log_plan_cycle[late] <= log_retire_cycle[rd] ||
+        log_plan_cycle[late] <= log_retire_cycle[wbb]) begin
+      tb_util::fail("tail forward: a successor took effect before the read and its WBB retired");
+    end
+
+    // Stale WBB: a back-invalidation with newer data sits behind it
+    k_rdy_wr = 0;
+    windows  = stale_window_total;
+    lookups  = stale_lookup_total;
+    for (int t = NB_MSHRS; t < NB_TRACKERS; t++) begin
+      force_answer_valid[t] = 1'b1;
+      force_answer[t]       = '{has_data: 1'b1, dirty: 1'b1, final_shared: 1'b0};
+    end
+    push_wb(NB_OP_WRITE_BACK, 1, 42);
+    wait_wb(wbb);
+    force_plan[wbb].valid = 1'b1;
+    force_plan[wbb].plan  = plan_drain();
+    wait_plan(wbb, 200, "tail forward");
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 2, 50);
+    wait_alloc(creator);
+    force_plan[creator].valid      = 1'b1;
+    force_plan[creator].plan       = plan_miss();
+    force_plan[creator].alloc      = 1'b1;
+    force_plan[creator].alloc_plan = plan_back_inval(1);
+    force_plan[creator].alloc_line = 42;
+    run_cycles(40);
+    inval = created_on(42, -1);
+    if (inval < 0) begin
+      tb_util::fail("tail forward: the back-invalidation of B was not created");
+    end else begin
+      force_plan[inval].valid = 1'b1;
+      force_plan[inval].plan  = plan_data(1'b1);
+    end
+    fwd_before = fwd_total;
+    push_req(NB_SRC_CORE, NB_OP_READ_SHARED, 1, 42);
+    wait_alloc(late);
+    force_plan[late].valid = 1'b1;
+    force_plan[late].plan  = plan_miss();
+    run_cycles(20);
+    if (fwd_total != fwd_before)
+      tb_util::fail("tail forward: a read forwarded from a WBB with newer data behind it");
+    k_rdy_wr = wr_rate;
+    wait_idle(3000, "tail forward, stale WBB");
+    for (int t = NB_MSHRS; t < NB_TRACKERS; t++) force_answer_valid[t] = 1'b0;
+    if (inval >= 0 && (log_plan_cycle[late] <= log_retire_cycle[wbb] ||
+                       log_plan_cycle[late] <= log_retire_cycle[inval])) begin
+      tb_util::fail("tail forward: the read took effect before the WBB and the back-invalidation retired");
+    end
+    if (stale_window_total == windows || stale_lookup_total == lookups)
+      tb_util::fail("tail forward: no lookup met a draining WBB that was not the tail");
+  endtask
+
   task automatic random_phase(int cycles, int lines, int reset_at);
     $display("[%0d] random phase on %0d lines", cycle, lines);
     k_random = 1'b1;
@@ -2463,6 +2780,7 @@ module tb_trackers;
       log_retire_cycle[t]    = 0;
       log_wr_done_cycle[t]   = 0;
       log_copy_done_cycle[t] = 0;
+      log_aw_cycle[t]        = 0;
     end
     last_alloc_trk     = 0;
     forced_taken       = 0;
@@ -2477,6 +2795,10 @@ module tb_trackers;
     stale_total        = 0;
     squash_retire_total = 0;
     front_retire_total = 0;
+    order_window_total = 0;
+    order_aw_total     = 0;
+    stale_window_total = 0;
+    stale_lookup_total = 0;
     rearm_total        = 0;
     retry_total        = 0;
     drive_idle();
@@ -2491,6 +2813,8 @@ module tb_trackers;
     test_cleanup();
     test_snoop_count();
     test_front_retire();
+    test_write_order();
+    test_tail_forward();
 
     random_phase(4000, 8, -1);
     random_phase(4000, 64, 1500);
@@ -2508,6 +2832,10 @@ module tb_trackers;
     $display("P4 insertions behind passed trackers %0d, stale re-passes %0d", behind_total,
              stale_total);
     $display("retirements beside a squashed P1 lookup of the line %0d", squash_retire_total);
+    $display("writes owed behind an unsent write of the line %0d, AWs in order %0d", order_window_total,
+             order_aw_total);
+    $display("newer data behind a draining WBB %0d, P1 lookups that met it %0d", stale_window_total,
+             stale_lookup_total);
     if (fwd_total == 0 || link_total == 0 || displace_total == 0 || cleanup_passes == 0 ||
         retry_total == 0 || rearm_total == 0 || front_retire_total == 0 || behind_total == 0 ||
         squash_retire_total == 0) begin
