@@ -89,7 +89,8 @@ module nb_trackers_chk
     input logic          p1_grant_q,
     input nb_trk_t       p1_id_q,
     input logic          p1_fwd,
-    input nb_trk_t       rsp_id
+    input nb_trk_t       rsp_id,
+    input nb_trk_vec_t   trail
 );
 
   // ---------------------------------------------------------------------
@@ -356,6 +357,79 @@ module nb_trackers_chk
   assert property (@(posedge clk) disable iff (!rst_n) chain_ok);
   a_one_head :
   assert property (@(posedge clk) disable iff (!rst_n) head_ok);
+
+  // ---------------------------------------------------------------------
+  // Chain invariants of the line proof. Links go forward to a blocked
+  // member of the same line, every chain is one list from its head, a WBB is
+  // pinned by exactly the read that forwards from it, and one passed member
+  // per line has no passed successor, which is where P4 inserts.
+
+  logic    list_ok;
+  logic    last_ok;
+  nb_trk_t walk;
+  int      walked;
+  int      members;
+
+  always_comb begin
+    list_ok = 1'b1;
+    last_ok = 1'b1;
+    walk    = '0;
+    walked  = 0;
+    members = 0;
+    for (int h = 0; h < NB_TRACKERS; h++) begin
+      if (in_cam[h] && !blocked[h]) begin
+        members = 0;
+        for (int t = 0; t < NB_TRACKERS; t++) if (in_cam[t] && line[t] == line[h]) members++;
+        walk   = nb_trk_t'(h);
+        walked = 1;
+        for (int k = 1; k < NB_TRACKERS; k++) begin
+          if (succ_valid[walk] && walked < members) begin
+            walk = succ[walk];
+            walked++;
+          end
+        end
+        if (walked != members || succ_valid[walk]) list_ok = 1'b0;
+      end
+      for (int j = h + 1; j < NB_TRACKERS; j++) begin
+        if (in_cam[h] && in_cam[j] && line[h] == line[j] && passed[h] && !trail[h] &&
+            passed[j] && !trail[j]) begin
+          last_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chain_list :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+  a_one_last_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) last_ok);
+
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_links
+    a_succ_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      succ_valid[t] |-> in_cam[t] && succ[t] < nb_trk_t'(NB_TRACKERS) &&
+                        succ[t] != nb_trk_t'(t) && in_cam[succ[t]] && blocked[succ[t]] &&
+                        line[succ[t]] == line[t]);
+    a_trail_linked :
+    assert property (@(posedge clk) disable iff (!rst_n) trail[t] |-> succ_valid[t]);
+    a_fwd_hold_linked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_hold[t] |-> in_cam[t] && blocked[t] &&
+                      fwd_src[t] >= nb_trk_t'(NB_MSHRS) && pinned[fwd_src[t]] &&
+                      succ_valid[fwd_src[t]] && succ[fwd_src[t]] == nb_trk_t'(t));
+    a_pinned_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pinned[t] |-> t >= NB_MSHRS && succ_valid[t] && fwd_hold[succ[t]] &&
+                    fwd_src[succ[t]] == nb_trk_t'(t));
+    a_idle_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !busy[t] || spare[t] |-> !(pass_req[t] || waiting[t] || in_cam[t] || blocked[t] ||
+                                 succ_valid[t] || pinned[t] || fwd_hold[t] || in_pipe[t] ||
+                                 trail[t]));
+    a_ask_outside_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pass_req[t] || waiting[t] |-> !in_pipe[t] && !(pass_req[t] && waiting[t]));
+  end
 
   // ---------------------------------------------------------------------
   // Retirement with nothing outstanding

@@ -14,6 +14,11 @@ module nb_trk_props_chk
     input nb_trk_vec_t   blocked,
     input nb_trk_vec_t   retire,
     input nb_line_addr_t line                   [NB_TRACKERS],
+    input nb_trk_vec_t   in_cam,
+    input nb_trk_vec_t   succ_valid,
+    input nb_trk_t       succ                   [NB_TRACKERS],
+    input nb_trk_vec_t   p1_match,
+    input logic          p1_squash,
     input logic          pipe_trk_upd_valid_p4,
     input nb_trk_t       pipe_trk_upd_id_p4,
     input nb_trk_plan_t  pipe_trk_upd_plan_p4,
@@ -119,6 +124,52 @@ module nb_trk_props_chk
 
   a_one_live_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_shared);
+
+  // A live tracker that is blocked sits right behind a draining WBB, which
+  // the line proof needs to close by induction
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_behind
+    nb_trk_vec_t ahead;
+
+    always_comb begin
+      for (int p = 0; p < NB_TRACKERS; p++) ahead[p] = succ_valid[p] && succ[p] == nb_trk_t'(t);
+    end
+
+    a_live_behind_drain :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      live[t] && blocked[t] |-> |(ahead & busy & passed_q & drain_q));
+  end
+
+  // A retirement candidate is held by P1 lookups of its line for at most one
+  // cycle per other tracker in its chain, because each such lookup links or
+  // forwards one more tracker into it
+  localparam int unsigned HoldW = $clog2(NB_TRACKERS + 1);
+
+  logic [HoldW-1:0] hold_q[NB_TRACKERS];
+  logic [HoldW-1:0] others[NB_TRACKERS];
+
+  always_comb begin
+    for (int t = 0; t < NB_TRACKERS; t++) begin
+      others[t] = '0;
+      for (int j = 0; j < NB_TRACKERS; j++) begin
+        if (j != t && in_cam[j] && line[j] == line[t]) others[t] += HoldW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NB_TRACKERS; t++) hold_q[t] <= '0;
+    end else begin
+      for (int t = 0; t < NB_TRACKERS; t++) begin
+        hold_q[t] <= retire_ok[t] && p1_match[t] && !p1_squash ? hold_q[t] + HoldW'(1) : '0;
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_hold
+    a_retire_hold :
+    assert property (@(posedge clk) disable iff (!rst_n) hold_q[t] <= others[t]);
+  end
 
   // A tracker at the head of its chain retires within the limit
   localparam int unsigned AgeW = $clog2(LIFE_LIMIT + 1);
