@@ -1010,9 +1010,16 @@ module nb_trk_formal
 `endif
 
   // ---------------------------------------------------------------------
-  // Line rule: at most one live tracker per line
+  // Line rule: at most one live tracker per line. The line proof asserts it
+  // with the chain invariants below, and the other runs take all of them as
+  // proved lemmas, in the same words.
 
 `ifdef NB_PROVE_LINE
+`define NB_LEMMA(expr) assert (expr)
+`else
+`define NB_LEMMA(expr) assume (expr)
+`endif
+
   logic line_shared;
 
   always_comb begin
@@ -1025,16 +1032,318 @@ module nb_trk_formal
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n) assert (!line_shared);
+    if (rst_n) line_rule : `NB_LEMMA(!line_shared);
   end
 
   // Retirement hold, at most one cycle per other tracker
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      for (int t = 0; t < NT; t++) assert (retire_hold_q[t] < NT);
+  for (genvar t = 0; t < NT; t++) begin : g_hold
+    always_ff @(posedge clk) begin
+      if (rst_n) retire_hold : `NB_LEMMA(retire_hold_q[t] < NT);
     end
   end
-`endif
+
+  // ---------------------------------------------------------------------
+  // Chain invariants. The line rule is not inductive on its own, so these
+  // describe the chains and the harness around them for k-induction.
+
+  nb_trk_vec_t in_cam;
+  nb_trk_vec_t blocked;
+  nb_trk_vec_t succ_valid;
+  nb_trk_vec_t dut_passed;
+  nb_trk_vec_t trail;
+  nb_trk_vec_t wbb_drains;
+
+  assign in_cam     = u_dut.in_cam;
+  assign blocked    = u_dut.blocked;
+  assign succ_valid = u_dut.succ_valid;
+  assign dut_passed = u_dut.passed;
+  assign trail      = u_dut.trail;
+  assign wbb_drains = u_dut.u_table.drain_q | (u_dut.u_table.drain_cond_q & u_dut.u_table.dirty_q);
+
+  // Links as a matrix: link[p][s] when s follows p
+  logic [NT-1:0] link [NT];
+  logic [NT-1:0] ahead[NT];
+  logic [2:0]    preds[NT];
+
+  always_comb begin
+    for (int p = 0; p < NT; p++) begin
+      for (int s = 0; s < NT; s++) link[p][s] = succ_valid[p] && u_dut.succ[p] == nb_trk_t'(s);
+    end
+    for (int s = 0; s < NT; s++) begin
+      preds[s] = '0;
+      for (int p = 0; p < NT; p++) preds[s] += 3'(link[p][s]);
+    end
+    // ahead[i][j]: i is in front of j in the same chain, within NT links
+    for (int i = 0; i < NT; i++) ahead[i] = link[i];
+    for (int k = 1; k < NT; k++) begin
+      for (int i = 0; i < NT; i++) begin
+        for (int m = 0; m < NT; m++) if (ahead[i][m]) ahead[i] = ahead[i] | link[m];
+      end
+    end
+  end
+
+  // Other trackers in the chain of a tracker's line
+  logic [2:0] others[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      others[t] = '0;
+      for (int j = 0; j < NT; j++) begin
+        if (j != t && in_cam[j] && u_dut.line[j] == u_dut.line[t]) others[t] += 3'd1;
+      end
+    end
+  end
+
+  // Operations between P1 and P4 that hold a tracker
+  logic inflight[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      inflight[t] = (p2_q.valid && p2_q.kind != IssueSetway && p2_q.trk == nb_trk_t'(t)) ||
+                    (p3_q.valid && p3_q.kind != IssueSetway && p3_q.trk == nb_trk_t'(t)) ||
+                    (p4_q.valid && p4_q.kind != IssueSetway && p4_q.trk == nb_trk_t'(t));
+    end
+  end
+
+  // Pipe stages that hold a tracker or a spare
+  function automatic logic holds(stage_t stage, int t);
+    return stage.valid && stage.kind != IssueSetway && stage.trk == nb_trk_t'(t);
+  endfunction
+
+  function automatic logic holds_spare(stage_t stage, int t);
+    return stage.valid && stage.spare && stage.spare_id == nb_trk_t'(t);
+  endfunction
+
+  logic [2:0] stages_of[NT];
+  logic [2:0] spares_of[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      stages_of[t] = 3'(holds(p1_q, t)) + 3'(holds(p2_q, t)) + 3'(holds(p3_q, t)) +
+                     3'(holds(p4_q, t));
+      spares_of[t] = 3'(holds_spare(p1_q, t)) + 3'(holds_spare(p2_q, t)) +
+                     3'(holds_spare(p3_q, t)) + 3'(holds_spare(p4_q, t));
+    end
+  end
+
+  function automatic logic sets_apart(stage_t a, stage_t b);
+    return !(a.valid && b.valid && set_of(a.line) == set_of(b.line));
+  endfunction
+
+  function automatic logic stage_ids_ok(stage_t stage);
+    if (!stage.valid) return 1'b1;
+    if (stage.kind > IssueSetway) return 1'b0;
+    if (stage.kind == IssueAlloc && stage.trk >= nb_trk_t'(NB_MSHRS)) return 1'b0;
+    if (stage.kind == IssueGrant && stage.trk >= nb_trk_t'(NT)) return 1'b0;
+    if (stage.spare && !is_wbb(stage.spare_id)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Free WBB views of the allocator
+  logic [2:0] wbbs_free;
+  always_comb begin
+    wbbs_free = '0;
+    for (int t = NB_MSHRS; t < NT; t++) wbbs_free += 3'(!u_dut.busy[t]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      inv_copy_owed : `NB_LEMMA(!copy_busy_q ||
+                                (trk_copy_dst_q < nb_trk_t'(NB_MSHRS) &&
+                                 u_dut.u_table.copy_need_q[trk_copy_dst_q] &&
+                                 u_dut.u_table.copy_issued_q[trk_copy_dst_q] &&
+                                 u_dut.fwd_hold[trk_copy_dst_q] &&
+                                 !u_dut.in_pipe[trk_copy_dst_q]));
+      inv_copy_slot : `NB_LEMMA(!trk_lb_copy_valid ||
+                                (trk_lb_copy_dst < nb_trk_t'(NB_MSHRS) &&
+                                 u_dut.u_table.copy_need_q[trk_lb_copy_dst] &&
+                                 u_dut.u_table.copy_issued_q[trk_lb_copy_dst] &&
+                                 u_dut.fwd_hold[trk_lb_copy_dst] &&
+                                 !u_dut.in_pipe[trk_lb_copy_dst] &&
+                                 !(copy_busy_q && trk_copy_dst_q == trk_lb_copy_dst)));
+      inv_free_count : `NB_LEMMA(32'(u_dut.u_alloc.wbb_cnt_q) == 32'(wbbs_free));
+      inv_ing_free : `NB_LEMMA(!trk_ing_wbb_avail ||
+                               (is_wbb(trk_ing_wbb_id) && !u_dut.busy[trk_ing_wbb_id]));
+      inv_spare_free : `NB_LEMMA(!trk_arb_spare_avail ||
+                                 (is_wbb(trk_arb_spare_id) && !u_dut.busy[trk_arb_spare_id]));
+      inv_ids_apart : `NB_LEMMA(!(trk_ing_wbb_avail && trk_arb_spare_avail) ||
+                                trk_ing_wbb_id != trk_arb_spare_id);
+      inv_ids_1 : `NB_LEMMA(stage_ids_ok(p1_q));
+      inv_ids_2 : `NB_LEMMA(stage_ids_ok(p2_q));
+      inv_ids_3 : `NB_LEMMA(stage_ids_ok(p3_q));
+      inv_ids_4 : `NB_LEMMA(stage_ids_ok(p4_q));
+      inv_sets_23 : `NB_LEMMA(sets_apart(p2_q, p3_q));
+      inv_sets_24 : `NB_LEMMA(sets_apart(p2_q, p4_q));
+      inv_sets_25 : `NB_LEMMA(sets_apart(p2_q, p5_q));
+      inv_sets_34 : `NB_LEMMA(sets_apart(p3_q, p4_q));
+      inv_sets_35 : `NB_LEMMA(sets_apart(p3_q, p5_q));
+      inv_sets_45 : `NB_LEMMA(sets_apart(p4_q, p5_q));
+    end
+  end
+
+  // Passed WBB whose data only drains
+  logic drained[NT];
+  logic active[NT];
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      drained[t] = busy_q[t] && passed_q[t] && drain_q[t];
+      active[t]  = live[t] || inflight[t];
+    end
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_chain
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        inv_busy : `NB_LEMMA(busy_q[t] == (u_dut.busy[t] && !u_dut.spare[t]));
+        inv_line : `NB_LEMMA(!busy_q[t] || line_q[t] == u_dut.line[t]);
+        inv_cam_busy : `NB_LEMMA(!in_cam[t] || busy_q[t]);
+        inv_passed_cam : `NB_LEMMA(!passed_q[t] || in_cam[t]);
+        inv_dut_passed : `NB_LEMMA(!dut_passed[t] || passed_q[t]);
+        inv_drain_wbb : `NB_LEMMA(!drain_q[t] || (passed_q[t] && is_wbb(nb_trk_t'(t))));
+        inv_wbb_drain : `NB_LEMMA(!(is_wbb(nb_trk_t'(t)) && dut_passed[t]) ||
+                                drain_q[t] == wbb_drains[t]);
+        inv_succ : `NB_LEMMA(!succ_valid[t] || (in_cam[t] && u_dut.succ[t] < nb_trk_t'(NT) &&
+                                                u_dut.succ[t] != nb_trk_t'(t)));
+        inv_succ_same : `NB_LEMMA(!succ_valid[t] || u_dut.succ[t] >= nb_trk_t'(NT) ||
+                                (in_cam[u_dut.succ[t]] && blocked[u_dut.succ[t]] &&
+                                 u_dut.line[u_dut.succ[t]] == u_dut.line[t]));
+        inv_blocked_pred : `NB_LEMMA(!blocked[t] || (in_cam[t] && preds[t] == 3'd1));
+        inv_one_pred : `NB_LEMMA(preds[t] <= 3'd1);
+        inv_acyclic : `NB_LEMMA(!ahead[t][t]);
+        inv_in_pipe : `NB_LEMMA(stages_of[t] == (u_dut.in_pipe[t] ? 3'd1 : 3'd0));
+        inv_spare : `NB_LEMMA(spares_of[t] == (u_dut.spare[t] ? 3'd1 : 3'd0));
+        inv_spare_busy : `NB_LEMMA(!u_dut.spare[t] || (u_dut.busy[t] && is_wbb(nb_trk_t'(t))));
+        inv_p1_repass : `NB_LEMMA(!holds(p1_q, t) || (busy_q[t] && p1_q.repass == in_cam[t] &&
+                                                    p1_q.line == line_q[t]));
+        inv_stage_line2 : `NB_LEMMA(!holds(p2_q, t) || p2_q.line == line_q[t]);
+        inv_stage_line3 : `NB_LEMMA(!holds(p3_q, t) || p3_q.line == line_q[t]);
+        inv_stage_line4 : `NB_LEMMA(!holds(p4_q, t) || p4_q.line == line_q[t]);
+        inv_idle : `NB_LEMMA(busy_q[t] || !(u_dut.pass_req[t] || u_dut.waiting[t] || in_cam[t] ||
+                                          blocked[t] || succ_valid[t] || u_dut.pinned[t] ||
+                                          u_dut.fwd_hold[t] || u_dut.in_pipe[t] || trail[t] ||
+                                          u_dut.u_table.retry_q[t] ||
+                                          u_dut.u_table.data_wait_q[t] ||
+                                          u_dut.u_table.planned_q[t] ||
+                                          u_dut.u_table.cleanup_q[t] ||
+                                          u_dut.u_table.dpass_need_q[t] ||
+                                          u_dut.u_table.dpass_cond_q[t] ||
+                                          u_dut.u_table.dirty_q[t]));
+        inv_data_wait : `NB_LEMMA(!u_dut.u_table.data_wait_q[t] ||
+                                (!in_cam[t] && !passed_q[t] && !u_dut.in_pipe[t] &&
+                                 !u_dut.pass_req[t] && !u_dut.waiting[t] &&
+                                 !u_dut.u_table.retry_q[t] && !u_dut.u_table.cleanup_q[t] &&
+                                 !u_dut.u_table.dpass_need_q[t] &&
+                                 !u_dut.u_table.dpass_cond_q[t] && !u_dut.u_table.dirty_q[t]));
+        inv_wb_no_dpass : `NB_LEMMA(!(u_dut.pass_op[t] inside {NB_OP_WRITE_BACK, NB_OP_EVICT_NOTICE}) ||
+                                    !(u_dut.u_table.dpass_need_q[t] ||
+                                      u_dut.u_table.dpass_cond_q[t] ||
+                                      u_dut.u_table.cleanup_q[t] ||
+                                      u_dut.u_snoop.left_q[t] != '0 ||
+                                      u_dut.u_table.snp_wait_q[t] != '0));
+        inv_wbb_no_cleanup : `NB_LEMMA(!is_wbb(nb_trk_t'(t)) || !u_dut.u_table.cleanup_q[t]);
+        inv_dpass_no_cleanup : `NB_LEMMA(!(u_dut.pass_req[t] || u_dut.waiting[t] ||
+                                           u_dut.in_pipe[t] || u_dut.u_table.retry_q[t]) ||
+                                         u_dut.pass_op[t] != NB_OP_DATA_WRITE ||
+                                         !u_dut.u_table.cleanup_q[t]);
+        inv_ask_no_snoop : `NB_LEMMA(!(u_dut.pass_req[t] || u_dut.waiting[t] ||
+                                       u_dut.in_pipe[t] || u_dut.u_table.retry_q[t]) ||
+                                     (u_dut.u_snoop.left_q[t] == '0 &&
+                                      u_dut.u_table.snp_wait_q[t] == '0));
+        inv_wbb_snoop_inv : `NB_LEMMA(!is_wbb(nb_trk_t'(t)) ||
+                                      (u_dut.u_snoop.left_q[t] == '0 &&
+                                       u_dut.u_table.snp_wait_q[t] == '0) ||
+                                      u_dut.u_table.snoop_inv_q[t]);
+        inv_copy_need : `NB_LEMMA(!u_dut.u_table.copy_need_q[t] ||
+                                  (u_dut.fwd_hold[t] && !u_dut.in_pipe[t]));
+        inv_pinned_trail : `NB_LEMMA(!(u_dut.pinned[t] && succ_valid[t] &&
+                                       u_dut.succ[t] < nb_trk_t'(NT) &&
+                                       dut_passed[u_dut.succ[t]]) || trail[t]);
+        inv_pinned_head : `NB_LEMMA(!u_dut.pinned[t] || (dut_passed[t] && drained[t] && !blocked[t]));
+        inv_unpassed_clean : `NB_LEMMA(passed_q[t] ||
+                                       !(u_dut.u_table.dpass_need_q[t] ||
+                                         u_dut.u_table.dpass_cond_q[t] ||
+                                         u_dut.u_table.cleanup_q[t] ||
+                                         u_dut.u_table.dirty_q[t] ||
+                                         u_dut.u_snoop.left_q[t] != '0 ||
+                                         u_dut.u_table.snp_wait_q[t] != '0));
+        inv_ask_out : `NB_LEMMA(!(u_dut.pass_req[t] || u_dut.waiting[t] ||
+                                u_dut.u_table.retry_q[t]) || !u_dut.in_pipe[t]);
+        inv_ask_one : `NB_LEMMA(!(u_dut.pass_req[t] && u_dut.waiting[t]) &&
+                              !(u_dut.u_table.retry_q[t] &&
+                                (u_dut.pass_req[t] || u_dut.waiting[t])));
+        inv_waiting : `NB_LEMMA(!u_dut.waiting[t] || blocked[t]);
+        inv_dpass_taken : `NB_LEMMA(!(u_dut.pass_req[t] || u_dut.waiting[t] || u_dut.in_pipe[t] ||
+                                      u_dut.u_table.retry_q[t]) ||
+                                    u_dut.pass_op[t] == NB_OP_CLEANUP ||
+                                    !(u_dut.u_table.dpass_need_q[t] ||
+                                      u_dut.u_table.dpass_cond_q[t]));
+        inv_ask_head : `NB_LEMMA(!u_dut.pass_req[t] || !blocked[t]);
+        inv_retry_cam : `NB_LEMMA(!u_dut.u_table.retry_q[t] || in_cam[t]);
+        inv_snp_busy : `NB_LEMMA(u_dut.u_snoop.busy_q[t] == (u_dut.u_snoop.left_q[t] != '0));
+        inv_snp_idle : `NB_LEMMA((busy_q[t] && !drained[t]) ||
+                               (u_dut.u_snoop.left_q[t] == '0 && u_dut.u_table.snp_wait_q[t] == '0));
+        inv_planned_cam : `NB_LEMMA(!u_dut.u_table.planned_q[t] || in_cam[t]);
+        inv_fwd_2 : `NB_LEMMA(!holds(p2_q, t) || (p2_q.fwd == u_dut.fwd_hold[t] &&
+                                                  (!p2_q.fwd || p2_q.fwd_wbb == u_dut.fwd_src[t])));
+        inv_fwd_3 : `NB_LEMMA(!holds(p3_q, t) || (p3_q.fwd == u_dut.fwd_hold[t] &&
+                                                  (!p3_q.fwd || p3_q.fwd_wbb == u_dut.fwd_src[t])));
+        inv_fwd_4 : `NB_LEMMA(!holds(p4_q, t) || (p4_q.fwd == u_dut.fwd_hold[t] &&
+                                                  (!p4_q.fwd || p4_q.fwd_wbb == u_dut.fwd_src[t])));
+        inv_op_1 : `NB_LEMMA(!holds(p1_q, t) || p1_q.op == u_dut.pass_op[t]);
+        inv_op_2 : `NB_LEMMA(!holds(p2_q, t) || p2_q.op == u_dut.pass_op[t]);
+        inv_op_3 : `NB_LEMMA(!holds(p3_q, t) || p3_q.op == u_dut.pass_op[t]);
+        inv_op_4 : `NB_LEMMA(!holds(p4_q, t) || p4_q.op == u_dut.pass_op[t]);
+        inv_wbb_op : `NB_LEMMA(!(is_wbb(nb_trk_t'(t)) && busy_q[t]) ||
+                             u_dut.pass_op[t] inside {NB_OP_WRITE_BACK, NB_OP_EVICT_NOTICE,
+                                                      NB_OP_DATA_WRITE, NB_OP_CLEANUP});
+        inv_wbb_cond : `NB_LEMMA(!is_wbb(nb_trk_t'(t)) || !u_dut.u_table.drain_cond_q[t]);
+        inv_drained_quiet : `NB_LEMMA(!drained[t] ||
+                                    !(u_dut.pass_req[t] || u_dut.waiting[t] || u_dut.in_pipe[t] ||
+                                      u_dut.u_table.retry_q[t] || u_dut.u_table.cleanup_q[t] ||
+                                      u_dut.u_table.dpass_need_q[t] ||
+                                      u_dut.u_table.dpass_cond_q[t]));
+        inv_inflight_blocked : `NB_LEMMA(!(inflight[t] && blocked[t]) || u_dut.fwd_hold[t]);
+        inv_hold : `NB_LEMMA(retire_hold_q[t] <= 4'(others[t]));
+        inv_trail : `NB_LEMMA(!trail[t] || (succ_valid[t] && u_dut.succ[t] < nb_trk_t'(NT) &&
+                                          passed_q[u_dut.succ[t]]));
+        inv_fwd_hold : `NB_LEMMA(!u_dut.fwd_hold[t] ||
+                               (t < NB_MSHRS && in_cam[t] && blocked[t] &&
+                                is_wbb(u_dut.fwd_src[t]) && u_dut.pinned[u_dut.fwd_src[t]] &&
+                                link[u_dut.fwd_src[t]][t]));
+        inv_pinned : `NB_LEMMA(!u_dut.pinned[t] || (is_wbb(nb_trk_t'(t)) && succ_valid[t] &&
+                                                  u_dut.succ[t] < nb_trk_t'(NT) &&
+                                                  u_dut.fwd_hold[u_dut.succ[t]] &&
+                                                  u_dut.fwd_src[u_dut.succ[t]] == nb_trk_t'(t)));
+        inv_inflight : `NB_LEMMA(!inflight[t] || (in_cam[t] && busy_q[t] && u_dut.in_pipe[t]));
+        inv_passed_front : `NB_LEMMA(!(blocked[t] && (passed_q[t] || inflight[t])) ||
+                                   (preds[t] == 3'd1 &&
+                                    passed_q[nb_trk_encode(nb_trk_vec_t'(link_to(t)))]));
+      end
+    end
+  end
+
+  function automatic nb_trk_vec_t link_to(int s);
+    nb_trk_vec_t v;
+    for (int p = 0; p < NT; p++) v[p] = link[p][s];
+    return v;
+  endfunction
+
+  for (genvar i = 0; i < NT; i++) begin : g_pair
+    for (genvar j = 0; j < NT; j++) begin : g_with
+      if (i != j) begin : g_other
+        always_ff @(posedge clk) begin
+          if (rst_n) begin
+            inv_one_head : `NB_LEMMA(!(in_cam[i] && in_cam[j] && !blocked[i] && !blocked[j] &&
+                                     u_dut.line[i] == u_dut.line[j]));
+            inv_one_last : `NB_LEMMA(!(in_cam[i] && in_cam[j] && dut_passed[i] && !trail[i] &&
+                                     dut_passed[j] && !trail[j] &&
+                                     u_dut.line[i] == u_dut.line[j]));
+            inv_last_front : `NB_LEMMA(!(ahead[i][j] && dut_passed[i] && !trail[i] &&
+                                       dut_passed[j]) || trail[j]);
+            inv_live_first : `NB_LEMMA(!(ahead[i][j] && active[j]) || drained[i]);
+          end
+        end
+      end
+    end
+  end
+
 
   // ---------------------------------------------------------------------
   // Completion bound under a fair environment
@@ -1117,14 +1426,6 @@ module nb_trk_formal
       assume (work_age_q[t] < RESP_MAX);
     end
     if (p4_tracked) assume (!plan.repass);
-  end
-
-  // Lookups that link or forward hold a retiring tracker for at most one
-  // cycle per other tracker, because each puts one more tracker into its
-  // chain. The line run asserts this to its depth, and the bound takes it
-  // as given.
-  always_comb begin
-    for (int t = 0; t < NT; t++) assume (retire_hold_q[t] < NT);
   end
 
   for (genvar t = 0; t < NT; t++) begin : g_bound

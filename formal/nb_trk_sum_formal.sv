@@ -1,9 +1,9 @@
 // Sum of the stage bounds along every flow of the decision table
 //
 // One tracker's life is walked as a list of steps, each taking between one
-// cycle and its bound. A step's bound is either a proved stage bound of
-// trk_stage or trk_line (taken here as an assumption in the same words as
-// there) or a limit of the fair environment of trk_bound. The proof checks
+// cycle and its bound. A step's bound is a stage bound of trk_stage, the
+// retirement hold of trk_line (checked there to its depth only), or a limit
+// of the fair environment of trk_bound, each in the same words as there. The proof checks
 // that every flow ends within LIFE_MAX. It does not tie the steps to the
 // tracker file: which steps a flow takes, and that they do not overlap in a
 // way that adds, is still read off the RTL by hand.
@@ -19,7 +19,7 @@ module nb_trk_sum_formal
   parameter int unsigned SLOT_ALL_MAX  = NB_TRACKERS * RESP_MAX - 1,
   parameter int unsigned RETIRE_MAX    = NB_MSHRS - 1,
   parameter int unsigned SNP_MAX       = 2 * NB_TRACKERS * RESP_MAX,
-  // Retirement hold as trk_line states it
+  // Retirement hold as trk_line states it, fewer than NB_TRACKERS cycles
   parameter int unsigned HOLD_MAX      = NB_TRACKERS - 1
 ) (
   input logic       clk,

@@ -15,8 +15,10 @@ mkdir -p "$OUT"
 PROOFS=(
   "sf_holder sf_holder.sby - 900"
   "trk_line trk_line.sby bmc 1800"
+  "trk_line_induction trk_line.sby prove 900"
   "trk_stage trk_stage.sby prove 600"
   "trk_step trk_step.sby - 600"
+  "trk_sum trk_sum.sby - 300"
   "trk_bound trk_bound.sby prove 900"
 )
 KNOWN=$ROOT/formal/known_issues.txt

@@ -7,13 +7,13 @@ cover
 bmc: mode bmc
 bmc: depth 18
 prove: mode prove
-prove: depth 12
+prove: depth 3
 cover: mode cover
 cover: depth 30
 
 [engines]
 bmc: abc bmc3
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
