@@ -52,9 +52,13 @@ Properties
      - At most one live tracker per line. A tracker is live from the P4 pass
        that takes effect (a plan without retry, or creation at P4) until it
        retires, except a WBB whose plan only moves its data to memory or the
-       data array.
+       data array. A retirement candidate is held by P1 lookups of its line
+       for fewer than four cycles in a row.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
-     - bounded, 18 steps from reset (``abc bmc3``)
+     - bounded, 18 steps from reset (``abc bmc3``), with the chain invariants
+       below asserted beside the two rules. k-induction of the same
+       properties (``trk_line_induction``, ``smtbmc yices``, depth 3) does
+       not close yet.
    * - ``trk_stage``
      - Under the ready rule of the fair environment, a tracker that asks for a
        request slot is loaded within ``N`` x ``RESP_MAX`` - 1 cycles (7 over
@@ -73,17 +77,120 @@ Properties
        or released in that cycle.
      - ``nb_trackers``, ``formal/nb_trk_step_formal.sv``
      - k-induction, depth 6 (``smtbmc yices``), every input free
+   * - ``trk_sum``
+     - Along every flow of the decision table, the stage bounds add up to
+       less than ``LIFE_MAX`` = 160 cycles.
+     - none, ``formal/nb_trk_sum_formal.sv``
+     - k-induction, depth 2 (``smtbmc yices``)
    * - ``trk_bound``
      - A tracker that heads its chain retires within ``LIFE_MAX`` = 160 cycles
        of allocation or of being woken, under the fair environment below.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
-     - the whole property: ``abc pdr``, not decided. In parts: ``trk_stage``
-       and ``trk_step``, summed by hand below.
+     - the whole property: ``abc pdr``, not decided. In parts: ``trk_stage``,
+       ``trk_step`` and ``trk_line``, summed by ``trk_sum`` below.
 
 The first proof covers the decision for every operation, SF and LLC row and
 busy mask that the assumptions allow. It does not cover the P5 write or the
 set-conflict squash that keeps a row from being read stale, because those
 belong to the pipe around it.
+
+Chain invariants
+================
+
+The line rule is not inductive on its own. From a state that no run reaches,
+for example a waiting tracker whose predecessor has retired, one step can give
+a line two live trackers, so k-induction fails. We therefore assert a set of
+invariants beside it that describe the chains and the harness around them.
+Each one was added for a counterexample to induction that the ones before it
+allowed, and the bounded run checks every one of them from reset. The harness
+asserts each as a property of its own, and the checkers of the product carry
+those that hold in the full design too.
+
+The induction does not close yet. Every run so far has ended in one more
+counterexample from a state that no run reaches, and the last ones were about
+the harness's model of the environment (a copy completion or a snoop answer
+owed for work that was never asked for) rather than about the chains. The
+next step is to give each consumer slot and each outstanding completion of
+the harness an invariant of its own, as ``inv_copy_slot`` and
+``inv_copy_owed`` do for the copy, and to run k-induction again. A
+counterexample to induction is read from ``trace_induct.vcd`` of the
+``trk_line_induction`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Group (harness names)
+     - What holds
+     - Simulation assertion
+   * - Links (``inv_succ``, ``inv_succ_same``, ``inv_blocked_pred``,
+       ``inv_one_pred``, ``inv_acyclic``, ``inv_one_head``)
+     - A successor link points to another blocked tracker of the same line.
+       A blocked tracker has exactly one predecessor, no tracker has two, no
+       chain is a cycle (at four trackers, no tracker is ahead of itself
+       within four links), and each line has one head.
+     - ``a_succ_forward``, ``a_chain``, ``a_chain_list``, ``a_one_head``
+   * - Forwarding (``inv_fwd_hold``, ``inv_pinned``, ``inv_pinned_head``,
+       ``inv_pinned_trail``, ``inv_fwd_*``, ``inv_copy_need``,
+       ``inv_copy_slot``, ``inv_copy_owed``)
+     - A read that holds a forward is blocked right behind its WBB, which is
+       pinned by that read alone, heads the chain, has passed and only
+       drains, and has ``trail`` once the read has passed. A read between P1
+       and P4 carries its forward, and a copy asked for, loaded or in flight
+       belongs to a read that holds one.
+     - ``a_fwd_hold_linked``, ``a_pinned_held``
+   * - Insertion point (``inv_trail``, ``inv_one_last``, ``inv_last_front``)
+     - ``trail`` is set only on a tracker with a successor that has passed.
+       Behind a passed tracker without ``trail``, every passed tracker has
+       ``trail``, so one passed tracker per line lacks it and P4 finds exactly
+       one place to insert.
+     - ``a_trail_linked``, ``a_one_last_passed``
+   * - Order (``inv_passed_front``, ``inv_live_first``)
+     - A blocked tracker that has passed, or is between P1 and P4, sits behind
+       a passed tracker. Every tracker ahead of a live one, or of one between
+       P1 and P4, is a WBB that only drains. This is the line rule in the form
+       that induction keeps.
+     - ``a_live_behind_drain`` (the next tracker ahead only)
+   * - Requests (``inv_ask_out``, ``inv_ask_one``, ``inv_waiting``,
+       ``inv_ask_head``, ``inv_retry_cam``, ``inv_dpass_taken``,
+       ``inv_dpass_no_cleanup``, ``inv_ask_no_snoop``, ``inv_wb_no_dpass``,
+       ``inv_wbb_no_cleanup``, ``inv_wbb_snoop_inv``, ``inv_unpassed_clean``,
+       ``inv_drained_quiet``)
+     - A tracker asks for a pass in one way at a time, never while in the
+       pipe and never with a snoop outstanding. Only a blocked tracker waits,
+       a data pass is taken off its flags when it is asked for, a WBB never
+       owes a cleanup, a tracker that has not passed has no plan state, and a
+       draining WBB asks for nothing more.
+     - ``a_ask_outside_pipe``
+   * - Free trackers (``inv_idle``, ``inv_data_wait``, ``inv_snp_idle``,
+       ``inv_snp_busy``)
+     - A free tracker or spare has every flag clear and no snoop left, and a
+       WriteBack waiting for its data has done nothing else.
+     - ``a_idle_clear``
+   * - Retirement hold (``inv_hold``)
+     - The hold count of a tracker is at most the number of other trackers in
+       its line's chain, so it stays below four.
+     - ``a_retire_hold``
+   * - Harness and pipe (``inv_busy``, ``inv_line``, ``inv_cam_busy``,
+       ``inv_passed_cam``, ``inv_dut_passed``, ``inv_planned_cam``,
+       ``inv_drain_wbb``, ``inv_wbb_drain``, ``inv_wbb_cond``, ``inv_wbb_op``,
+       ``inv_in_pipe``, ``inv_spare``, ``inv_spare_busy``, ``inv_p1_repass``,
+       ``inv_stage_line*``, ``inv_op_*``, ``inv_ids_*``, ``inv_sets_*``,
+       ``inv_inflight``, ``inv_inflight_blocked``, ``inv_free_count``,
+       ``inv_ing_free``, ``inv_spare_free``, ``inv_ids_apart``)
+     - The harness's shadow of each tracker agrees with the tracker table,
+       every operation in P1 to P4 holds its tracker and spare with the
+       tracker's line and operation, operations in P2 to P5 are in different
+       sets, and the allocator's free views are right.
+     - harness only, because they speak of the harness's model of the pipe
+       (``a_views`` and ``a_ids_differ`` cover the allocator)
+
+The invariants are written once, in ``formal/nb_trk_formal.sv``, with the
+``NB_LEMMA`` macro. The line runs assert them. Every other run of that harness
+(the bound and the cover task) assumes them, so an assumption there is word
+for word a property of ``trk_line``. Until ``trk_line_induction`` closes,
+that property is checked only to 18 steps from reset, so those runs rest on
+it as far as that goes.
 
 Assumptions
 ===========
@@ -182,7 +289,10 @@ three cycles arrives in the fourth.
    * - RSP
      - 20
      - 15 in the slot over all trackers (``trk_stage``), 4 to fire, 1 to
-       clear, and 4 more for the CompAck of an UpgradeGrant
+       clear
+   * - RSP and the CompAck of an UpgradeGrant
+     - 24
+     - 20 as for any RSP, 4 for the CompAck
    * - memory write
      - 24
      - 15 in the slot, 4 to fire, 4 for the completion, 1 to clear
@@ -197,32 +307,52 @@ three cycles arrives in the fourth.
      - 3 to the read's P4, its copy (16), 1 to unpin
    * - retirement
      - 8
-     - 1 in the pick (``trk_stage``), and up to three P1 lookups of the line
-       before and after it
+     - up to 3 held by P1 lookups of the line (``trk_line``), 1 in the pick
+       (``trk_stage``), up to 3 held again, and the retiring cycle
 
 The longest flow is an atomic that snoops an owner which answers without
 data. It needs 4 cycles to reach its plan, 41 for the snoop, 16 for the
 memory read, 8 for the modify step, 20 for its DAT and CompAck, 28 for the
-data pass, 24 for the write and 8 to retire, which is 149 cycles. Every other
-flow of the decision table is shorter (a WriteBack that a read forwards from
-takes at most about 80). We state ``LIFE_MAX`` = 160 to leave a margin,
-because this sum is worked out by hand and not checked by a tool. The earlier
-estimate of 128 cycles did not hold up once each stage had a proved bound,
-mainly because the slots and the SNP channel can make a tracker wait for
-every other tracker.
+data pass, 24 for the write and 8 to retire, which is 149 cycles. A WriteBack
+that a read forwards from takes at most 80. We state ``LIFE_MAX`` = 160 to
+leave a margin. The earlier estimate of 128 cycles did not hold up once each
+stage had a proved bound, mainly because the slots and the SNP channel can
+make a tracker wait for every other tracker.
+
+``trk_sum`` checks this sum with a tool. Its harness walks one tracker's life
+along each of 18 flows of the decision table, as the stages of the table
+above, and each stage as its steps. A step takes from one cycle up to its
+bound, and the bound is assumed in the same words as the proof it comes from
+(``SNP_MAX``, ``SLOT_MSHR_MAX``, ``SLOT_ALL_MAX`` and ``RETIRE_MAX`` of
+``trk_stage``, the hold limit that ``trk_line`` checks to its depth,
+``RESP_MAX`` and
+``GRANT_MAX`` of the fair environment). It asserts that the life ends within
+``LIFE_MAX``, and that the cycles spent so far are at most the bounds of the
+steps already taken plus the age of the current step, which makes the bound
+inductive. With ``LIFE_MAX`` set to 150 it still proves, and with 149 it does
+not, so the longest flow is exactly the 149 cycles above. What it does not
+check is the link to the RTL. Which stages a flow goes through, that they
+follow one another rather than overlap, and that nothing else makes a
+tracker wait, are still read off the tracker file and the decision table by
+hand.
 
 The sum rests on two more rules. A tracker that has made its pass is never
 put behind another tracker again, because a tracker created at P4 goes behind
-the passed members of its chain. This is argued here, not proved. The second
-is that a retirement candidate is held by P1 lookups of its line for at most
-three cycles in a row at four trackers. The tracker file holds a candidate
-only for a lookup that links or forwards, because only those put a tracker
-into its chain, and each of them takes one more of the other trackers. A
-squashed lookup does not hold it, since a squashed core request is issued
-again and could otherwise hold retirement for as long as the set stays busy.
-A bounded run of the tracker harness found exactly that (a candidate held for
-four cycles in a row at step 13) before the tracker file was changed.
-``trk_bound`` assumes the limit, and ``trk_line`` asserts it to its depth.
+the passed members of its chain. This is argued here, not proved, and
+``trk_line`` checks a weaker form to its depth (every tracker ahead of a live
+tracker is a WBB that only drains, ``inv_live_first``). The second is that a retirement
+candidate is held by P1 lookups of its line for at most three cycles in a row
+at four trackers. The tracker file holds a candidate only for a lookup that
+links or forwards, because only those put a tracker into its chain, and each
+of them takes one more of the other trackers. A squashed lookup does not hold
+it, since a squashed core request is issued again and could otherwise hold
+retirement for as long as the set stays busy. A bounded run of the tracker
+harness found exactly that (a candidate held for four cycles in a row at step
+13) before the tracker file was changed. ``trk_line`` asserts the limit to
+its depth, together with the invariant that would make it inductive (the
+hold count is at most the number of other trackers in the chain,
+``inv_hold``), and ``trk_bound`` assumes it. It closes with the line rule
+once ``trk_line_induction`` does.
 
 Results
 =======
@@ -236,47 +366,59 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 24 s wall time (``make formal``)
+     - 88 s wall time (``make formal``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
-     - ``abc pdr`` ran for 30 minutes on a loaded machine without closing the
-       proof, so ``make formal`` runs the bounded check. ``abc bmc3``
-       finished its 18th step in 216 s of wall time (``make formal``).
-       Deeper steps grew by about three times each. k-induction (``smtbmc
-       yices``, depth 4) fails on start states where the harness's shadow of
-       each tracker disagrees with the tracker table. Asserting that the two
-       agree on busy, line and passed was not enough, and the chain
-       invariants that would close the induction are not written yet.
+     - 116 s wall time (``make formal``), with the line rule, the
+       retirement hold and every chain invariant asserted. ``abc pdr`` ran
+       for 30 minutes without closing the line rule alone.
+   * - ``trk_line_induction``
+     - not closed
+     - A run at depth 3 takes 3 to 5 minutes and ends in a counterexample to
+       induction (see Chain invariants). It is listed in
+       ``formal/known_issues.txt``, so ``make formal FORMAL_KNOWN=skip``
+       leaves it out.
    * - ``trk_stage``
      - PASS, unbounded
-     - 11 s wall time (``make formal``)
+     - 42 s wall time (``make formal``)
    * - ``trk_step``
      - PASS, k-induction
-     - 4 s wall time (``make formal``). Depth 6 lets the base case reach a
+     - 12 s wall time (``make formal``). Depth 6 lets the base case reach a
        CompAck from reset, so a planted fault fails the proof instead of
        leaving it undecided.
+   * - ``trk_sum``
+     - PASS, k-induction
+     - 66 s wall time (``make formal``). It still proves with
+       ``LIFE_MAX`` = 150 and does not with 149.
    * - ``trk_bound``
      - whole form not decided
      - ``abc pdr`` stopped at its time limit without a result, with
-       ``LIFE_MAX`` = 128 after 900 s and with the current harness after
-       960 s of wall time on the loaded machine. The whole form is listed in
-       ``formal/known_issues.txt`` and ``make formal FORMAL_KNOWN=skip``, which
-       CI runs, leaves it out. A violation needs a trace longer than
-       ``LIFE_MAX``, far past the depth a bounded run reaches. The parts are
-       decided by ``trk_stage`` and ``trk_step``.
+       ``LIFE_MAX`` = 128 after 900 s, with the earlier harness after 960 s,
+       and with the chain invariants of ``trk_line`` assumed after 900 s
+       (frame 21). The whole form is listed in ``formal/known_issues.txt`` and
+       ``make formal FORMAL_KNOWN=skip``, which CI runs, leaves it out. A
+       violation needs a trace longer than ``LIFE_MAX``, far past the depth a
+       bounded run reaches. The parts are decided by ``trk_stage``,
+       ``trk_step`` and ``trk_line``, and ``trk_sum`` adds them up.
 
 The times above come from a run of ``make formal FORMAL_KNOWN=skip``, the
-form CI runs, on a machine shared with other jobs. It took 256 s in all,
-under the five minutes that CI aims at for this step. An earlier run of the
-same target under heavier load took 414 s (``trk_line`` 357 s), so the step
-can pass five minutes on a busy machine.
+form CI runs, on a machine shared with other jobs, with the harness as it is
+now. It took about 330 s in all, over the five minutes that CI aims at for
+this step. A run an hour earlier under lighter load, with all but the last
+few chain invariants, took about 165 s (``sf_holder`` 70 s, ``trk_line``
+55 s, ``trk_stage`` 14 s, ``trk_step`` 5 s, ``trk_sum`` 17 s). Before the
+chain invariants were added, the same 18 bounded steps of ``trk_line`` took
+216 s. We have not looked into why they now take less, and the machine load
+was not the same.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
 trackers of different lines in one set, and a retirement candidate held by
 P1 lookups for four cycles in a row, to show that the assumptions leave
-those events reachable. It has not been run yet, so the harness is not shown
-to be free of over-constrained corners beyond what the planted faults show.
+those events reachable. It assumes the chain invariants, which the bounded
+run asserts only to its depth. It has not been run yet, so the harness is
+not shown to be free of over-constrained corners beyond what the planted
+faults show.
 
 Simulation checkers
 ===================
@@ -309,6 +451,16 @@ the full tracker count.
    * - ``a_ack_taken``, ``a_answer_taken``
      - ``nb_trk_props_chk``, ``nb_trackers``
      - an expected CompAck or snoop answer clears what waits for it
+   * - ``a_live_behind_drain``, ``a_retire_hold``
+     - ``nb_trk_props_chk``, ``nb_trackers``
+     - a blocked live tracker sits right behind a draining WBB, and the
+       retirement hold count never exceeds the other trackers of the chain
+   * - ``a_succ_forward``, ``a_chain_list``, ``a_trail_linked``,
+       ``a_one_last_passed``, ``a_fwd_hold_linked``, ``a_pinned_held``,
+       ``a_idle_clear``, ``a_ask_outside_pipe``
+     - ``nb_trackers_chk``, ``nb_trackers``
+     - the chain invariants of ``trk_line`` that hold at the full size, also
+       in ``tb_trackers``
 
 The simulation limit is looser than ``LIFE_MAX`` because the testbench's
 memory model and backpressure are not the fair environment of the proof.
@@ -346,3 +498,6 @@ applied only to a copy by ``make formal-faults``.
      - CompAck never reaches the tracker table (``nb_trackers``)
      - ``trk_step``
      - FAIL as expected at step 5, 6 s
+
+``trk_sum`` reads no RTL, so it has no planted fault. Its own check is that
+it fails to prove with ``LIFE_MAX`` one below the longest flow.

@@ -188,6 +188,41 @@ Hazards and forwarding
 
 Unit testbenches: ``tb_trackers``, ``tb_line_buf``.
 
+The two known-issue tests above cannot build their window at the slice ports,
+because the forwarding read keeps the line's SF way until its WBB retires (see
+doc/protocol_models.rst). ``tb_trackers`` drives the tracker file's own ports,
+so it builds the same states directly and checks the RTL of both rules there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Case in ``tb_trackers``
+     - State built and expected outcome
+     - Counted, fails when zero
+   * - write order toward memory
+     - A WriteBack of B drains to memory with AWREADY low. A ReadShared of B
+       forwards from it at P1, meets a dirty X owner at P4 and drops the
+       forward, so it owes a write of B. Then a dirty victim of B waits for
+       memory while a back-invalidation of B, placed behind it, gets dirty
+       data. The second write of each pair may send its AW only after the
+       first tracker has retired, from the head of the chain.
+     - writes of a line owed behind an unsent write of it (3 on seed 1),
+       and the AWs checked in order (4)
+   * - forwarding only from the tail
+     - A ReadShared forwards from a draining WBB of B and a ReadUnique of B
+       comes next. Then a back-invalidation of B with newer dirty data is
+       placed behind a second draining WBB, and a ReadShared of B looks the
+       line up. Neither later read may forward, and each takes effect only
+       after every tracker ahead of it has retired (the forwarding read and
+       its WBB, or the WBB and the back-invalidation).
+     - newer data behind a draining WBB, and P1 lookups that met such a WBB
+       while it was not the tail
+
+The testbench plays the tag pipe and forwards whatever the CAM allows, so the
+rule that only ReadShared and ReadUnique forward is the tag pipe's and is not
+checked here.
+
 Replacement and learning
 ------------------------
 
