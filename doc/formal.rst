@@ -488,7 +488,8 @@ applied only to a copy by ``make formal-faults``.
      - the P1 CAM matches only trackers that are blocked, so a line's head is
        missed (``nb_trk_cam``)
      - ``trk_line``
-     - FAIL as expected at step 12, 80 s
+     - FAIL as expected at step 9 (``inv_one_head``, two heads of one line),
+       353 s on the loaded machine
    * - ``rr_fixed_priority``
      - the round-robin pick always starts from the lowest index, so a high
        index can starve (``nb_trk_rr_pick``)
