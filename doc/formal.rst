@@ -139,11 +139,13 @@ counterexample to induction is read from ``trace_induct.vcd`` of the
        and P4 carries its forward, and a copy asked for, loaded or in flight
        belongs to a read that holds one.
      - ``a_fwd_hold_linked``, ``a_pinned_held``
-   * - Insertion point (``inv_trail``, ``inv_one_last``, ``inv_last_front``)
-     - ``trail`` is set only on a tracker with a successor that has passed.
-       Behind a passed tracker without ``trail``, every passed tracker has
-       ``trail``, so one passed tracker per line lacks it and P4 finds exactly
-       one place to insert.
+   * - Insertion point (``inv_trail``, ``inv_trail_needed``,
+       ``inv_one_last``, ``inv_last_front``)
+     - ``trail`` is set only on a tracker with a successor that has passed,
+       and is set whenever the successor has passed and lacks it. Behind a
+       passed tracker without ``trail``, every passed tracker has ``trail``,
+       so one passed tracker per line lacks it and P4 finds exactly one place
+       to insert.
      - ``a_trail_linked``, ``a_one_last_passed``
    * - Order (``inv_passed_front``, ``inv_live_first``)
      - A blocked tracker that has passed, or is between P1 and P4, sits behind

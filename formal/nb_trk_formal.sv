@@ -1252,6 +1252,9 @@ module nb_trk_formal
                                       u_dut.u_table.snoop_inv_q[t]);
         inv_copy_need : `NB_LEMMA(!u_dut.u_table.copy_need_q[t] ||
                                   (u_dut.fwd_hold[t] && !u_dut.in_pipe[t]));
+        inv_trail_needed : `NB_LEMMA(!(succ_valid[t] && u_dut.succ[t] < nb_trk_t'(NT) &&
+                                       dut_passed[u_dut.succ[t]] && !trail[u_dut.succ[t]]) ||
+                                     trail[t]);
         inv_pinned_trail : `NB_LEMMA(!(u_dut.pinned[t] && succ_valid[t] &&
                                        u_dut.succ[t] < nb_trk_t'(NT) &&
                                        dut_passed[u_dut.succ[t]]) || trail[t]);
