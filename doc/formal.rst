@@ -107,13 +107,15 @@ asserts each as a property of its own, and the checkers of the product carry
 those that hold in the full design too.
 
 The induction does not close yet. Every run so far has ended in one more
-counterexample from a state that no run reaches, and the last ones were about
-the harness's model of the environment (a copy completion or a snoop answer
-owed for work that was never asked for) rather than about the chains. The
-next step is to give each consumer slot and each outstanding completion of
-the harness an invariant of its own, as ``inv_copy_slot`` and
-``inv_copy_owed`` do for the copy, and to run k-induction again. A
-counterexample to induction is read from ``trace_induct.vcd`` of the
+counterexample from a state that no run reaches. Many were about the
+harness's model of the environment (a copy completion or a snoop answer owed
+for work that was never asked for), and the latest ones are about the
+insertion point: a start state in which a tracker passes while a passed
+tracker of its line lacks ``trail`` (``inv_one_last``, ``inv_last_front``).
+The next steps are an exact statement of which passed trackers carry
+``trail``, and invariants for every consumer slot and outstanding completion
+of the harness, as ``inv_copy_slot`` and ``inv_copy_owed`` do for the copy.
+A counterexample to induction is read from ``trace_induct.vcd`` of the
 ``trk_line_induction`` run.
 
 .. list-table::
@@ -371,12 +373,14 @@ Results
      - 88 s wall time (``make formal``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
-     - 116 s wall time (``make formal``), with the line rule, the
+     - 116 s wall time (``make formal``), and 53 s on its own after the last
+       invariant was added, with the line rule, the
        retirement hold and every chain invariant asserted. ``abc pdr`` ran
        for 30 minutes without closing the line rule alone.
    * - ``trk_line_induction``
      - not closed
-     - A run at depth 3 takes 3 to 5 minutes and ends in a counterexample to
+     - A run at depth 3 takes 3 to 14 minutes, depending on the load, and
+       ends in a counterexample to
        induction (see Chain invariants). It is listed in
        ``formal/known_issues.txt``, so ``make formal FORMAL_KNOWN=skip``
        leaves it out.
