@@ -380,10 +380,9 @@ Results
    * - ``trk_line_induction``
      - not closed
      - A run at depth 3 takes 3 to 14 minutes, depending on the load, and
-       ends in a counterexample to
-       induction (see Chain invariants). It is listed in
-       ``formal/known_issues.txt``, so ``make formal FORMAL_KNOWN=skip``
-       leaves it out.
+       ends in a counterexample to induction (see Chain invariants). It is
+       listed in ``formal/known_issues.txt``, so ``make formal
+       FORMAL_KNOWN=skip`` leaves it out.
    * - ``trk_stage``
      - PASS, unbounded
      - 42 s wall time (``make formal``)
