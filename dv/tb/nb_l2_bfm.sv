@@ -129,6 +129,10 @@ module nb_l2_bfm
   int unsigned                        evict_pct = 3;
   int unsigned                        atomic_pct = 0;
 
+  // Breaks of eviction rule 7, for tests of what the slice does with them
+  bit                                 dead_in_sample_sets = 1'b0;
+  bit                                 dead_clean_as_writeback = 1'b0;
+
   // State
   line_t                              lines                [nb_line_addr_t];
   evict_t                             evbuf                [nb_line_addr_t];
@@ -265,10 +269,11 @@ module nb_l2_bfm
     entry  = lines[line];
     sample = in_sample_set(line);
     ev.cls = class_of(entry);
-    dead   = obey_verdicts && !sample && ev.cls != NB_CLASS_C4 && verdict[4*CORE+int'(ev.cls)];
+    dead   = obey_verdicts && (!sample || dead_in_sample_sets) && ev.cls != NB_CLASS_C4 &&
+             verdict[4*CORE+int'(ev.cls)];
 
     if (entry.state == NB_MESI_M) ev.op = NB_WB_WRITE_BACK;
-    else if (ev.cls == NB_CLASS_C4 || dead) ev.op = NB_WB_EVICT_NOTICE;
+    else if (ev.cls == NB_CLASS_C4 || (dead && !dead_clean_as_writeback)) ev.op = NB_WB_EVICT_NOTICE;
     else ev.op = NB_WB_WRITE_BACK;
 
     ev.state     = entry.state;
@@ -942,6 +947,11 @@ module nb_l2_bfm
 
   function automatic void set_serial(input bit on);
     serial = on;
+  endfunction
+
+  function automatic void set_rule_breaks(input bit in_sample_sets, input bit clean_as_writeback);
+    dead_in_sample_sets     = in_sample_sets;
+    dead_clean_as_writeback = clean_as_writeback;
   endfunction
 
   function automatic void summary();

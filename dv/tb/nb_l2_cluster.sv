@@ -216,6 +216,16 @@ module nb_l2_cluster
     u_sb.sb_error("L2 cluster", what);
   endfunction
 
+  // A test that makes an L2 break eviction rule 7 on purpose counts the
+  // breaks instead
+  bit          wb_rule_breaks_allowed = 1'b0;
+  int unsigned wb_rule_breaks = 0;
+
+  function automatic void wb_rule_break(input string what);
+    if (wb_rule_breaks_allowed) wb_rule_breaks++;
+    else cluster_error(what);
+  endfunction
+
   // Valid held until ready, payload stable meanwhile
   `define NB_HOLD_CHECK(name, valid, ready, msg) \
     a_``name``_hold : assert property (@(posedge clk) disable iff (!rst_n) \
@@ -295,13 +305,13 @@ module nb_l2_cluster
       // set or on C4, and a dead or C4 clean line goes as a notice
       if (l2_slice_wb_valid && slice_l2_wb_ready && !wb_open) begin
         if (l2_slice_wb_msg.dead && l2_slice_wb_msg.line[7:2] == {3{l2_slice_wb_msg.line[1:0]}})
-          cluster_error($sformatf("dead eviction of line 0x%011h in a sample set",
+          wb_rule_break($sformatf("dead eviction of line 0x%011h in a sample set",
                                   l2_slice_wb_msg.line));
         if (l2_slice_wb_msg.dead && l2_slice_wb_msg.cls == NB_CLASS_C4)
           cluster_error($sformatf("dead eviction of C4 line 0x%011h", l2_slice_wb_msg.line));
         if (l2_slice_wb_msg.op == NB_WB_WRITE_BACK && !l2_slice_wb_msg.dirty &&
             (l2_slice_wb_msg.dead || l2_slice_wb_msg.cls == NB_CLASS_C4))
-          cluster_error($sformatf("clean dead or C4 line 0x%011h sent as a WriteBack",
+          wb_rule_break($sformatf("clean dead or C4 line 0x%011h sent as a WriteBack",
                                   l2_slice_wb_msg.line));
       end
 
@@ -599,6 +609,12 @@ module nb_l2_cluster
   function automatic void l2_set_reference(input bit on);
     l2_set_serial(on);
     u_ref.ref_enable(on);
+  endfunction
+
+  function automatic void l2_set_rule_breaks(input int core, input bit in_sample_sets,
+                                             input bit clean_as_writeback);
+    `NB_L2_CORE(core, set_rule_breaks(in_sample_sets, clean_as_writeback))
+    if (in_sample_sets || clean_as_writeback) wb_rule_breaks_allowed = 1'b1;
   endfunction
 
   function automatic void l2_set_poison_allowed(input bit on);
