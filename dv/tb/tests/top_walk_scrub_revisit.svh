@@ -1,22 +1,30 @@
-// The patrol scrubber meets ways that reads keep busy. Every line carries a
-// single-bit data error, and reads are timed from the scrubber's position so
-// that many hold their way when it arrives. After one round the scrubber must
-// have come back to the busy ways and corrected every line in the array.
+// The patrol scrubber meets ways that atomics keep busy. Every line carries a
+// single-bit data error. Four of them are also held in M by an L2 that delays
+// its snoop answers, and an atomic on each is started just before the
+// scrubber reaches its way, so the atomic owns the way while the scrubber
+// passes. After one round the scrubber must have come back to the busy ways,
+// and every line in the array must be free of its error.
 //
 // The scrubber's position and its revisits come from a hierarchical probe of
 // nb_scrub, since no port or register shows them. The check reads the data
 // arrays through the backdoor (flip_data_bit and data_word_clean come from
 // the error tests included before this file).
 
+localparam int SCRUB_BUSY_TARGETS = 4;
+localparam int SCRUB_SNOOP_DELAY = 400;
+
 task automatic top_walk_scrub_revisit();
   nb_addr_t lines[$];
   int slots[$];
+  int targets[$];
+  logic [63:0] owner_values[$];
   longint revisits;
   longint busy_reports;
   int fired;
   int next;
   int last_slot;
   int dirty_words;
+  int atomics_ok;
   bit started;
 
   wait_init();
@@ -32,6 +40,17 @@ task automatic top_walk_scrub_revisit();
     evict_wait(10, address);
   end
   wait_quiet();
+
+  // The lines of sets 8, 16, 24 and 32 go to M in cores 1 to 4. Their LLC
+  // copies stay valid and clean.
+  for (int i = 0; i < SCRUB_BUSY_TARGETS; i++) begin
+    nb_addr_t address;
+    address = llc_line(8 * (i + 1), 700, 19);
+    owner_values.push_back(store_value(1 + i, 1, address));
+    l2_store(1 + i, address, owner_values[i]);
+  end
+  wait_quiet();
+
   for (int set = 4; set < 36; set++) begin
     nb_addr_t address;
     int way;
@@ -42,17 +61,21 @@ task automatic top_walk_scrub_revisit();
       continue;
     end
     flip_data_bit(address + 8, 5);
+    if (set % 8 == 0) targets.push_back(lines.size());
     lines.push_back(address);
     slots.push_back(set * NB_LLC_WAYS + way);
   end
   last_slot = slots[$];
+  for (int i = 0; i < SCRUB_BUSY_TARGETS; i++)
+    l2_set_snoop_delay(1 + i, SCRUB_SNOOP_DELAY, SCRUB_SNOOP_DELAY);
 
-  // Reads a few slots ahead of the patrol, which visits {set, way} in order
-  l2_set_backpressure(0, 0, 50);
+  // An atomic on each target a few slots before the patrol, which visits
+  // {set, way} in order, reaches it
   revisits = 0;
   busy_reports = 0;
   fired = 0;
   next = 0;
+  atomics_ok = 0;
   started = 1'b0;
   reg_write(NB_SCRUB_CTRL_REG, 32'h0000_0001);
   forever begin
@@ -63,15 +86,20 @@ task automatic top_walk_scrub_revisit();
     position = int'(u_dut.u_scrub.slot_q);
     if (position > 0 && position < slots[0]) started = 1'b1;
     if (!started) continue;
-    while (next < lines.size() && position + 2 + (next % 6) >= slots[next]) begin
-      if (position < slots[next]) begin
+    while (next < targets.size() && position + 3 >= slots[targets[next]]) begin
+      if (position < slots[targets[next]]) begin
         fork
-          automatic nb_addr_t address = lines[next];
-          automatic int core = next % NB_CORES;
+          automatic int index = next;
+          automatic nb_addr_t address = lines[targets[next]];
           begin
-            logic [63:0] value;
-            logic poison;
-            l2_load(core, address, value, poison);
+            logic [63:0] old_value;
+            logic error;
+            l2_atomic(8 + index, address, NB_AMO_ADD, 1'b1, 64'(index + 1), 64'd0, old_value,
+                      error);
+            tb_check(!error && old_value == owner_values[index], $sformatf(
+                     "atomic on %h returned %h error %0d, expected %h", address, old_value, error,
+                     owner_values[index]));
+            if (!error && old_value == owner_values[index]) atomics_ok++;
           end
         join_none
         fired++;
@@ -82,9 +110,13 @@ task automatic top_walk_scrub_revisit();
   end
   reg_write(NB_SCRUB_CTRL_REG, 32'h0000_0000);
   wait_quiet();
-  l2_set_backpressure(0, 0, 0);
-  $display("scrub with timed reads: %0d reads, %0d busy ways reported, %0d revisits", fired,
+  for (int i = 0; i < SCRUB_BUSY_TARGETS; i++) l2_set_snoop_delay(1 + i, 0, 0);
+  $display("scrub with held atomics: %0d atomics, %0d busy ways reported, %0d revisits", fired,
            busy_reports, revisits);
+  tb_check(fired == SCRUB_BUSY_TARGETS && atomics_ok == SCRUB_BUSY_TARGETS, $sformatf(
+           "%0d atomics started and %0d answered right, expected %0d", fired, atomics_ok,
+           SCRUB_BUSY_TARGETS));
+  tb_check(busy_reports > 0, "window not reached: no scrub pass met a busy way");
   tb_check(revisits > 0, "window not reached: the scrubber revisited no busy way");
 
   dirty_words = 0;
@@ -97,6 +129,8 @@ task automatic top_walk_scrub_revisit();
   end
   tb_check(dirty_words == 0, $sformatf(
            "%0d of %0d lines not corrected by one scrub round", dirty_words, lines.size()));
+  for (int i = 0; i < SCRUB_BUSY_TARGETS; i++)
+    load_expect(12, lines[targets[i]], owner_values[i] + 64'(i + 1), "atomic result after the scrub");
 endtask
 
 `NB_TOP_TEST(top_walk_scrub_revisit)
