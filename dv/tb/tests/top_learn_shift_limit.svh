@@ -16,6 +16,7 @@ localparam int SHIFT_REGION = 25;
 
 int shift_next_tag = 0;
 int shift_largest_sum = 0;
+nb_addr_t shift_held[$];
 
 function automatic nb_addr_t shift_fresh_line();
   nb_addr_t address;
@@ -57,6 +58,7 @@ task automatic shift_evict_and_hit();
   exchange = last_exchange(SHIFT_CORE, address, start);
   tb_check(exchange.dat >= 0 && dat_log[exchange.dat].msg.c4,
            "the read back of a class 1 line did not hit in the LLC");
+  shift_held.push_back(address);
 endtask
 
 function automatic int shift_msb(input int value);
@@ -164,6 +166,11 @@ task automatic top_learn_shift_limit();
   policy_reg_check(NB_LEARN_CTRL, "STATIC_N written as 12");
   shift_round(26, 99, 1, 1'b1, 8, "static round, STATIC_N clamped", at_eight, telling);
 
+  // The reference model has no flush, so the kept C4 lines leave first
+  foreach (shift_held[i]) begin
+    l2_evict(SHIFT_CORE, shift_held[i]);
+    policy_settle();
+  end
   policy_check_all_registers("end of the shift test");
   u_l2.u_ref.ref_compare_all();
   $display("shift limit: %0d verdicts at n = 8, %0d of them differ from n = 7, largest S %0d",
