@@ -148,9 +148,17 @@ Coherence flows
        memory alone, and full SF sets
    * - ``top_random_mix`` (seed 6)
      - Sixteen cores, I/O writes with and without stash, partition changes,
-       range and set/way commands, all on one hot set of lines at once. It
-       counts fourteen kinds of event and fails when one never happens, which
-       it does today (no range clean runs), so it is a known failure
+       range and set/way commands, all on one hot set of lines at once. The
+       register actions take turns, commands first, and count only while the
+       cores run. It counts fourteen kinds of event and fails when one never
+       happens
+   * - ``top_upgrade_grant_dirty``
+     - UpgradeGrant from a sharer, alone and beside another sharer, over a
+       dirty LLC copy: the grant carries ``dirty`` (M) and the copy becomes
+       clean. Port traffic never leaves a dirty copy beside a sharer, so the
+       test sets the dirty bit of a clean copy through the backdoor, with the
+       entry's check bits. Points ``cp_upgrade_grant_dirty``,
+       ``cp_upgrade_in_presence_alone``, ``cp_upgrade_in_presence_with_sharers``
 
 Hazards and forwarding
 ----------------------
@@ -216,6 +224,12 @@ Replacement and learning
        Every verdict vector and, at the end, every core's counters are
        predicted by a reference model fed with the slice's learning events,
        and the events are checked against the ports.
+   * - ``top_learn_shift_limit``
+     - Three halvings of one core at the largest shift, n = 8: two in dynamic
+       mode with E(4) = 0 and one in static mode with ``STATIC_N`` written as
+       12. Two of them declare class 1 live where n = 7 would declare it dead.
+       Points ``cp_class_declared_dead``, ``cp_verdict_published``,
+       ``cp_sample_read_hit_counted``
 
 Unit testbenches: ``tb_srrip``, ``tb_sample_set``, ``tb_learn``,
 ``tb_verdict``, ``tb_learn_regs``.
@@ -246,6 +260,14 @@ Bypass and allocation
        memory without a candidate
    * - ``top_r1_mem_write_order``
      - Atomic results that bypass the LLC because no partition may allocate
+   * - ``top_policy_dead_messages``
+     - Messages that eviction rule 7 keeps an L2 from sending, from L2 models
+       told to send them, against the reference model: a dead clean
+       WriteBack in an ordinary set, dropped on a miss and set to RRPV 3 on a
+       hit, and dead EvictNotices and WriteBacks in a sample set, handled as
+       live. Points ``cp_writeback_clean_miss_dead_dropped``,
+       ``cp_writeback_hit_dead``, ``cp_notice_miss_live``,
+       ``cp_writeback_miss_live_allocates``
 
 Partitions
 ----------
@@ -345,6 +367,12 @@ Maintenance, flush and registers
    * - ``top_maint_smoke``
      - Range clean and clean-invalidate, set/way clean-invalidate and
        command rejection
+   * - ``top_maint_setway_clean``
+     - Set/way clean of dirty lines in ways 0, 3, 9 and 15 (memory takes the
+       data, the line stays valid and clean, the next read hits with E), of a
+       clean way an L2 holds, of an invalid way, and of a way a waiting atomic
+       owns, which the command waits for. Points ``cp_setway_clean``,
+       ``cp_atomic_llc_hit``, ``cp_atomic_with_holders``
    * - ``top_maint_share``
      - A range clean-invalidate beside LLC hit traffic finishes within its
        share of pipeline slots
@@ -364,8 +392,10 @@ Maintenance, flush and registers
    * - ``top_walk_idle_flush``
      - The cycles of an idle full flush, with and without dirty lines
    * - ``top_walk_scrub_revisit``
-     - A patrol pass that meets a busy way comes back to it. No scrub pass
-       meets a busy way today, so it is a known failure
+     - A patrol pass that meets a busy way comes back to it. Atomics on four
+       lines that L2s hold in M own their ways while the holders delay their
+       snoop answers, and the scrubber passes those ways meanwhile. Point
+       ``cp_scrub_pass``
 
 Every test also ends with a full flush (see `Testbench`_).
 
@@ -698,8 +728,8 @@ Ten points were never hit. They stay declared.
    * - ``cp_upgrade_grant_dirty``
      - No Upgrade from a sharer met a dirty LLC copy
    * - ``cp_dynamic_shift_above_eight``
-     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, and no
-       halving of any test came near that
+     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, which
+       the counters cannot reach (see below)
    * - ``cp_reset_with_memory_and_io_busy``
      - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
        its reset the port counts never showed memory reads, memory writes, I/O
@@ -710,6 +740,21 @@ Ten points were never hit. They stay declared.
    * - ``cp_io_ar_backpressure_held``
      - No test held an I/O AR for two cycles with ``arready`` low. Not
        analysed further.
+
+Since this run, ``top_maint_setway_clean`` runs set/way clean and
+``top_upgrade_grant_dirty`` reaches an UpgradeGrant on a dirty LLC copy.
+``make coverage`` has not been run again, so the table above still lists
+both points. The dirty copy beside a sharer is set up through the backdoor,
+because no port traffic leads to it: every flow that makes an LLC copy dirty
+(WriteBack, back-invalidation data, atomic, I/O write) leaves no sharer, and
+every flow that adds a sharer to an owned line invalidates the copy.
+
+``cp_dynamic_shift_above_eight`` cannot be hit at the ports. Every sample
+eviction adds one to exactly one E counter, and the counters halve every 128
+sample evictions, so S stays below 256 at every verdict and n is at most 7
+whenever E_c(4) is not zero. Any n of 8 or more also gives the same verdict,
+because no E counter exceeds 255. ``top_learn_shift_limit`` checks the
+verdicts at n = 8 instead, in both modes.
 
 This run used the halving test at 190 operations per core, where five cores
 halved. It was then raised to 300, where all sixteen halve. The reset points
