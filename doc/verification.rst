@@ -745,9 +745,11 @@ Since this run, ``top_maint_setway_clean`` runs set/way clean and
 ``top_upgrade_grant_dirty`` reaches an UpgradeGrant on a dirty LLC copy.
 ``make coverage`` has not been run again, so the table above still lists
 both points. The dirty copy beside a sharer is set up through the backdoor,
-because no port traffic leads to it: every flow that makes an LLC copy dirty
-(WriteBack, back-invalidation data, atomic, I/O write) leaves no sharer, and
-every flow that adds a sharer to an owned line invalidates the copy.
+because no port traffic leads to it. Every flow that makes an LLC copy dirty
+(WriteBack, back-invalidation data, atomic, I/O write) leaves the line with
+no holder, the first reader then gets E or M and the copy turns clean, and
+the copy of a line with an owner is clean. Sharers come only from an owner,
+so they never meet a dirty copy.
 
 ``cp_dynamic_shift_above_eight`` cannot be hit at the ports. Every sample
 eviction adds one to exactly one E counter, and the counters halve every 128

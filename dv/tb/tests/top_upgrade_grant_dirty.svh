@@ -2,13 +2,15 @@
 // sharer. The grant must carry dirty (the L2 takes M) and leave the LLC copy
 // clean.
 //
-// Port traffic never leaves a dirty LLC copy beside a sharer: every flow that
+// Port traffic never leaves a dirty LLC copy beside a sharer. Every flow that
 // makes the copy dirty (WriteBack, back-invalidation data, atomic, I/O write)
-// also empties presence, and every flow that adds a sharer to a line with an
-// owner invalidates the copy. The test therefore builds the sharers and a
-// clean copy through the ports and then sets the copy's dirty bit through the
-// array backdoor, with the check bits of the entry code updated to match. The
-// copy's data equals memory, so the state breaks no invariant.
+// leaves the line with no holder, the first reader then gets E or M and the
+// copy turns clean, and a line with an owner has a clean copy, so sharers,
+// which only come from an owner, never meet a dirty one. The test therefore
+// builds the sharers and a clean copy through the ports and then sets the
+// copy's dirty bit through the array backdoor, with the check bits of the
+// entry code updated to match. The copy's data equals memory, so the state
+// breaks no invariant.
 
 `include "feature_helpers.svh"
 
