@@ -149,15 +149,15 @@ Coherence flows
    * - ``top_random_mix`` (seed 6)
      - Sixteen cores, I/O writes with and without stash, partition changes,
        range and set/way commands, all on one hot set of lines at once. The
-       register actions take turns, commands first, and count only while the
-       cores run. It counts fourteen kinds of event and fails when one never
-       happens
+       partition writes and the commands run in threads of their own and
+       count only while the cores run. It counts fourteen kinds of event and
+       fails when one never happens
    * - ``top_upgrade_grant_dirty``
      - UpgradeGrant from a sharer, alone and beside another sharer, over a
        dirty LLC copy: the grant carries ``dirty`` (M) and the copy becomes
        clean. Port traffic never leaves a dirty copy beside a sharer, so the
        test sets the dirty bit of a clean copy through the backdoor, with the
-       entry's check bits. Points ``cp_upgrade_grant_dirty``,
+       entry's check bits. Aims at ``cp_upgrade_grant_dirty``,
        ``cp_upgrade_in_presence_alone``, ``cp_upgrade_in_presence_with_sharers``
 
 Hazards and forwarding
@@ -228,7 +228,7 @@ Replacement and learning
      - Three halvings of one core at the largest shift, n = 8: two in dynamic
        mode with E(4) = 0 and one in static mode with ``STATIC_N`` written as
        12. Two of them declare class 1 live where n = 7 would declare it dead.
-       Points ``cp_class_declared_dead``, ``cp_verdict_published``,
+       Aims at ``cp_class_declared_dead``, ``cp_verdict_published``,
        ``cp_sample_read_hit_counted``
 
 Unit testbenches: ``tb_srrip``, ``tb_sample_set``, ``tb_learn``,
@@ -265,9 +265,8 @@ Bypass and allocation
        told to send them, against the reference model: a dead clean
        WriteBack in an ordinary set, dropped on a miss and set to RRPV 3 on a
        hit, and dead EvictNotices and WriteBacks in a sample set, handled as
-       live. Points ``cp_writeback_clean_miss_dead_dropped``,
-       ``cp_writeback_hit_dead``, ``cp_notice_miss_live``,
-       ``cp_writeback_miss_live_allocates``
+       live. Aims at ``cp_writeback_clean_miss_dead_dropped`` and
+       ``cp_writeback_hit_dead``
 
 Partitions
 ----------
@@ -371,7 +370,7 @@ Maintenance, flush and registers
      - Set/way clean of dirty lines in ways 0, 3, 9 and 15 (memory takes the
        data, the line stays valid and clean, the next read hits with E), of a
        clean way an L2 holds, of an invalid way, and of a way a waiting atomic
-       owns, which the command waits for. Points ``cp_setway_clean``,
+       owns, which the command waits for. Aims at ``cp_setway_clean``,
        ``cp_atomic_llc_hit``, ``cp_atomic_with_holders``
    * - ``top_maint_share``
      - A range clean-invalidate beside LLC hit traffic finishes within its
@@ -394,7 +393,7 @@ Maintenance, flush and registers
    * - ``top_walk_scrub_revisit``
      - A patrol pass that meets a busy way comes back to it. Atomics on four
        lines that L2s hold in M own their ways while the holders delay their
-       snoop answers, and the scrubber passes those ways meanwhile. Point
+       snoop answers, and the scrubber passes those ways meanwhile. Aims at
        ``cp_scrub_pass``
 
 Every test also ends with a full flush (see `Testbench`_).
