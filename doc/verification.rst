@@ -149,9 +149,10 @@ Coherence flows
    * - ``top_random_mix`` (seed 6)
      - Sixteen cores, I/O writes with and without stash, partition changes,
        range and set/way commands, all on one hot set of lines at once. The
-       partition writes and the commands run in threads of their own and
-       count only while the cores run. It counts fourteen kinds of event and
-       fails when one never happens
+       register actions take turns, commands first, and count only while the
+       cores run. It counts fourteen kinds of event and fails when one never
+       happens, which on seed 6 it does (no allocation at a partition limit),
+       so it is a known failure
    * - ``top_upgrade_grant_dirty``
      - UpgradeGrant from a sharer, alone and beside another sharer, over a
        dirty LLC copy: the grant carries ``dirty`` (M) and the copy becomes

@@ -164,30 +164,52 @@ task automatic mix_note_reclaim();
   mix_count[MIX_RECLAIM]++;
 endtask
 
-// Partitions 1 to 3 get random masks and limits until the cores are done.
-// A narrowing write starts a reclaim walk, and a command written meanwhile
-// waits for the walk, so the partition writes and the commands run in
-// threads of their own, each with its kinds in turn. An action counts only
-// when it starts while the cores still run.
-task automatic mix_partitions();
+// Partitions 1 to 3 get random masks and limits, and range and set/way
+// commands run over the hot lines, until the cores are done. The kinds take
+// turns, commands first: a narrowing mask or limit write starts a reclaim
+// walk, and a command written meanwhile waits for the walk, so a command
+// placed after the partition writes can miss the core traffic. An action
+// counts only when it starts while the cores still run.
+localparam int MIX_TURNS = 6;
+
+task automatic mix_control();
   logic [63:0] state;
   state = random_state(1200);
   for (int step = 0; ; step++) begin
+    int turn;
     int part;
     part_setting_t setting;
     wait_cycles(20 + random_below(state, 80));
     if (mix_cores_done) break;
+    turn = step % MIX_TURNS;
     part = 1 + random_below(state, 3);
     setting = part_now(part);
-    case (step % 3)
-      0: begin
-        int limit;
-        limit = random_below(state, 3) == 0 ? 16'hFFFF : random_below(state, 20);
-        part_write(part, setting.mask, 16'(limit));
-        mix_count[MIX_LIMIT_CHANGE]++;
-        if (limit < setting.limit) mix_note_reclaim();
+    case (turn)
+      0, 2: begin
+        int tag;
+        nb_addr_t first;
+        tag   = 2 * random_below(state, MIX_TAGS);
+        first = llc_line(MIX_FIRST_SET, tag, MIX_REGION);
+        if (turn == 0) begin
+          mix_range(MAINT_RANGE_CLEAN, first, first + 64, "range clean of two hot lines");
+          mix_count[MIX_RANGE_CLEAN]++;
+        end else begin
+          mix_range(MAINT_RANGE_CLEAN_INVALIDATE, first, first + 64,
+                    "range clean-invalidate of two hot lines");
+          mix_count[MIX_RANGE_CLEAN_INVALIDATE]++;
+        end
       end
       1: begin
+        int set;
+        int way;
+        set = MIX_FIRST_SET + random_below(state, MIX_SETS);
+        way = random_below(state, NB_LLC_WAYS);
+        reg_write(NB_MAINT_SETWAY, (32'(way) << 16) | 32'(set));
+        mix_command(random_below(state, 2) == 0 ? MAINT_SETWAY_CLEAN :
+                    MAINT_SETWAY_CLEAN_INVALIDATE, "set/way command on a hot set");
+        mix_count[MIX_SETWAY]++;
+      end
+      4: begin
         logic [15:0] mask;
         mask = 16'(next_random(state));
         if (random_below(state, 4) == 0) mask = 16'hFFFF;
@@ -195,41 +217,15 @@ task automatic mix_partitions();
         mix_count[MIX_MASK_CHANGE]++;
         if ((setting.mask & ~mask) != 0) mix_note_reclaim();
       end
+      3: begin
+        int limit;
+        limit = random_below(state, 3) == 0 ? 16'hFFFF : random_below(state, 20);
+        part_write(part, setting.mask, 16'(limit));
+        mix_count[MIX_LIMIT_CHANGE]++;
+        if (limit < setting.limit) mix_note_reclaim();
+      end
       default: part_wait_reclaim();
     endcase
-  end
-endtask
-
-// Range and set/way commands over the hot lines until the cores are done
-task automatic mix_commands();
-  logic [63:0] state;
-  state = random_state(1201);
-  for (int step = 0; ; step++) begin
-    wait_cycles(20 + random_below(state, 80));
-    if (mix_cores_done) break;
-    if (step % 3 == 1) begin
-      int set;
-      int way;
-      set = MIX_FIRST_SET + random_below(state, MIX_SETS);
-      way = random_below(state, NB_LLC_WAYS);
-      reg_write(NB_MAINT_SETWAY, (32'(way) << 16) | 32'(set));
-      mix_command(random_below(state, 2) == 0 ? MAINT_SETWAY_CLEAN : MAINT_SETWAY_CLEAN_INVALIDATE,
-                  "set/way command on a hot set");
-      mix_count[MIX_SETWAY]++;
-    end else begin
-      int tag;
-      nb_addr_t first;
-      tag   = 2 * random_below(state, MIX_TAGS);
-      first = llc_line(MIX_FIRST_SET, tag, MIX_REGION);
-      if (step % 3 == 0) begin
-        mix_range(MAINT_RANGE_CLEAN, first, first + 64, "range clean of two hot lines");
-        mix_count[MIX_RANGE_CLEAN]++;
-      end else begin
-        mix_range(MAINT_RANGE_CLEAN_INVALIDATE, first, first + 64,
-                  "range clean-invalidate of two hot lines");
-        mix_count[MIX_RANGE_CLEAN_INVALIDATE]++;
-      end
-    end
   end
 endtask
 
@@ -282,8 +278,7 @@ task automatic top_random_mix();
         mix_io(worker);
       join_none
     end
-    mix_partitions();
-    mix_commands();
+    mix_control();
   join
   wait fork;
 
