@@ -1656,9 +1656,12 @@ hit rate rounded to a power of two:
 
     n = msb(S) - msb(E_c(4)) when E_c(4) != 0, else n = 8
 
-where msb(x) is the bit position of the leading one (msb(1) = 0). S is at
-most 1275, so n ranges from 0 to 10. With E_c(4) = 0, n = 8 makes a class
-dead only when it saw evictions and no hits.
+where msb(x) is the bit position of the leading one (msb(1) = 0). Every
+sample eviction adds one to one E counter, and the counters halve after every
+128th, so S is below 256 at every verdict and n ranges from 0 to 7 while
+E_c(4) is not zero. With E_c(4) = 0, n = 8 makes a class dead only when it saw
+evictions and no hits. Note that no n above 8 could change a verdict, because
+no E counter exceeds 255.
 
 A worked example in dynamic mode. Before the 128th sample eviction of core 3,
 E = (40, 30, 20, 10, 27) for classes 0 to 4 and L = (0, 3, 10, 2). The 128th
