@@ -74,6 +74,7 @@ module nb_axi_mem
     logic [63:0]            due;
     logic                   beat;
     logic                   error;
+    logic [1:0]             error_resp;
     mem_line_t              content;
   } read_job_t;
 
@@ -95,6 +96,7 @@ module nb_axi_mem
     nb_line_addr_t          line;
     logic [63:0]            due;
     logic                   error;
+    logic [1:0]             error_resp;
     logic                   committed;
     mem_line_t              content;
   } write_job_t;
@@ -122,6 +124,8 @@ module nb_axi_mem
   bit hold_b_line[nb_line_addr_t];
   bit read_error_line[nb_line_addr_t];
   bit write_error_line[nb_line_addr_t];
+  logic [1:0] read_error_resp[nb_line_addr_t];
+  logic [1:0] write_error_resp[nb_line_addr_t];
   logic [63:0] rng_state = 64'h9E37_79B9_7F4A_7C15;
 
   // Error report
@@ -139,6 +143,7 @@ module nb_axi_mem
   int max_reads_outstanding = 0;
   int max_writes_outstanding = 0;
   longint b_out_of_order = 0;
+  longint b_held_cycles = 0;
 
   // Channel state
   read_job_t reads[$];
@@ -312,11 +317,30 @@ module nb_axi_mem
   function automatic void mem_inject_read_error(nb_line_addr_t line, bit on);
     if (on) read_error_line[line] = 1'b1;
     else read_error_line.delete(line);
+    read_error_resp.delete(line);
   endfunction
 
   function automatic void mem_inject_write_error(nb_line_addr_t line, bit on);
     if (on) write_error_line[line] = 1'b1;
     else write_error_line.delete(line);
+    write_error_resp.delete(line);
+  endfunction
+
+  // The same with a chosen response, SLVERR or DECERR
+  function automatic void mem_inject_read_error_resp(nb_line_addr_t line, logic [1:0] resp);
+    read_error_line[line] = 1'b1;
+    read_error_resp[line] = resp;
+  endfunction
+
+  function automatic void mem_inject_write_error_resp(nb_line_addr_t line, logic [1:0] resp);
+    write_error_line[line] = 1'b1;
+    write_error_resp[line] = resp;
+  endfunction
+
+  function automatic logic [1:0] error_resp_of(bit write, nb_line_addr_t line);
+    if (write && write_error_resp.exists(line)) return write_error_resp[line];
+    if (!write && read_error_resp.exists(line)) return read_error_resp[line];
+    return RESP_SLVERR;
   endfunction
 
   // Queries
@@ -398,6 +422,13 @@ module nb_axi_mem
     if (candidates.size() == 0) return -1;
     if (!reorder) return candidates[0];
     return candidates[rand_range(0, candidates.size()-1)];
+  endfunction
+
+  // A write whose B is due but held back by mem_hold_b
+  function automatic bit due_write_held();
+    if (!hold_b) return 1'b0;
+    foreach (writes[i]) if (writes[i].due <= 64'(cycle)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic int find_read(int tag);
@@ -534,6 +565,7 @@ module nb_axi_mem
         job.due = 64'(cycle) + 64'(latency) - 64'd1;
         job.beat = 1'b0;
         job.error = read_error_line.exists(ar_line);
+        job.error_resp = error_resp_of(1'b0, ar_line);
         job.content = fetch(ar_line);
         reads.push_back(job);
         ar_count++;
@@ -574,6 +606,7 @@ module nb_axi_mem
         job.line = request.line;
         job.due = 64'(cycle) + 64'(rand_range(write_latency_min, write_latency_max));
         job.error = write_error_line.exists(request.line);
+        job.error_resp = error_resp_of(1'b1, request.line);
         job.committed = 1'b0;
         for (int beat = 0; beat < NB_BEATS; beat++) begin
           write_beat_t data_beat;
@@ -589,6 +622,7 @@ module nb_axi_mem
         fail($sformatf("%0d writes outstanding", aw_queue.size() + writes.size()));
 
       // B: the write lands in memory when its response is first shown
+      if (!b_busy && due_write_held()) b_held_cycles++;
       if (!b_busy && !hold_b && !chance(b_gap_pct)) begin
         int index;
         index = pick_write();
@@ -599,7 +633,7 @@ module nb_axi_mem
           b_tag = int'(writes[index].tag);
           b_busy = 1'b1;
           mem_slice_bid   <= writes[index].id;
-          mem_slice_bresp <= writes[index].error ? RESP_SLVERR : RESP_OKAY;
+          mem_slice_bresp <= writes[index].error ? writes[index].error_resp : RESP_OKAY;
         end
       end
       mem_slice_bvalid <= b_busy;
@@ -617,7 +651,7 @@ module nb_axi_mem
           mem_slice_rlast <= beat;
           if (reads[index].error) begin
             mem_slice_rdata <= {8{rand32()}};
-            mem_slice_rresp <= RESP_SLVERR;
+            mem_slice_rresp <= reads[index].error_resp;
             mem_slice_ruser <= 1'b0;
           end else begin
             mem_slice_rdata <= reads[index].content.data[beat];
