@@ -67,6 +67,11 @@ module tb_top
   logic                                cluster_dat_ready;
   logic                                cluster_verdict_valid;
   logic           [  NB_VERDICT_W-1:0] cluster_verdict;
+  nb_req_msg_t                         cluster_req_msg;
+  nb_wb_msg_t                          cluster_wb_msg;
+  nb_snprsp_msg_t                      cluster_snprsp_msg;
+  nb_ack_msg_t                         cluster_ack_msg;
+  logic                                cluster_credit_valid;
 
   // AXI master to memory
   logic                                slice_mem_awvalid;
@@ -268,16 +273,16 @@ module tb_top
       .rst_n                 (rst_n),
       .l2_slice_req_valid    (cluster_req_valid),
       .slice_l2_req_ready    (cluster_req_ready),
-      .l2_slice_req_msg      (l2_slice_req_msg),
+      .l2_slice_req_msg      (cluster_req_msg),
       .l2_slice_wb_valid     (cluster_wb_valid),
       .slice_l2_wb_ready     (cluster_wb_ready),
-      .l2_slice_wb_msg       (l2_slice_wb_msg),
+      .l2_slice_wb_msg       (cluster_wb_msg),
       .l2_slice_snprsp_valid (cluster_snprsp_valid),
       .slice_l2_snprsp_ready (cluster_snprsp_ready),
-      .l2_slice_snprsp_msg   (l2_slice_snprsp_msg),
+      .l2_slice_snprsp_msg   (cluster_snprsp_msg),
       .l2_slice_ack_valid    (cluster_ack_valid),
       .slice_l2_ack_ready    (cluster_ack_ready),
-      .l2_slice_ack_msg      (l2_slice_ack_msg),
+      .l2_slice_ack_msg      (cluster_ack_msg),
       .slice_l2_snp_valid    (cluster_snp_valid),
       .l2_slice_snp_ready    (cluster_snp_ready),
       .slice_l2_snp_msg      (slice_l2_snp_msg),
@@ -287,7 +292,7 @@ module tb_top
       .slice_l2_dat_valid    (cluster_dat_valid),
       .l2_slice_dat_ready    (cluster_dat_ready),
       .slice_l2_dat_msg      (slice_l2_dat_msg),
-      .slice_l2_credit_valid (slice_l2_credit_valid),
+      .slice_l2_credit_valid (cluster_credit_valid),
       .slice_l2_credit_core  (slice_l2_credit_core),
       .slice_l2_verdict_valid(cluster_verdict_valid),
       .slice_l2_verdict      (cluster_verdict)
@@ -498,20 +503,51 @@ module tb_top
     end
   end
 
-  assign l2_slice_req_valid = cluster_req_valid && !channel_held[CH_REQ];
+  // A test can play one core itself, to send messages that no L2 model sends.
+  // It drives a channel only while the cluster's side of it is held, so the
+  // two never drive one channel at once. The slice's SNP, RSP, DAT and
+  // credits for that core go to the test instead of the cluster, and the port
+  // logs below still record them. The core's own L2 model must stay idle.
+  bit             raw_core_on = 1'b0;
+  nb_core_t       raw_core = nb_core_t'(NB_CORES - 1);
+  logic           raw_req_valid = 1'b0;
+  nb_req_msg_t    raw_req_msg = '0;
+  logic           raw_wb_valid = 1'b0;
+  nb_wb_msg_t     raw_wb_msg = '0;
+  logic           raw_snprsp_valid = 1'b0;
+  nb_snprsp_msg_t raw_snprsp_msg = '0;
+  logic           raw_ack_valid = 1'b0;
+  nb_ack_msg_t    raw_ack_msg = '0;
+  logic           raw_takes_snp;
+  logic           raw_takes_rsp;
+  logic           raw_takes_dat;
+  logic           raw_takes_credit;
+
+  assign raw_takes_snp = raw_core_on && (slice_l2_snp_msg.core == raw_core);
+  assign raw_takes_rsp = raw_core_on && (slice_l2_rsp_msg.core == raw_core);
+  assign raw_takes_dat = raw_core_on && (slice_l2_dat_msg.core == raw_core);
+  assign raw_takes_credit = raw_core_on && (slice_l2_credit_core == raw_core);
+
+  assign l2_slice_req_valid = cluster_req_valid && !channel_held[CH_REQ] || raw_req_valid;
+  assign l2_slice_req_msg = raw_req_valid ? raw_req_msg : cluster_req_msg;
   assign cluster_req_ready = slice_l2_req_ready && !channel_held[CH_REQ];
-  assign l2_slice_wb_valid = cluster_wb_valid && !channel_held[CH_WB];
+  assign l2_slice_wb_valid = cluster_wb_valid && !channel_held[CH_WB] || raw_wb_valid;
+  assign l2_slice_wb_msg = raw_wb_valid ? raw_wb_msg : cluster_wb_msg;
   assign cluster_wb_ready = slice_l2_wb_ready && !channel_held[CH_WB];
-  assign l2_slice_snprsp_valid = cluster_snprsp_valid && !channel_held[CH_SNPRSP];
+  assign l2_slice_snprsp_valid = cluster_snprsp_valid && !channel_held[CH_SNPRSP] ||
+      raw_snprsp_valid;
+  assign l2_slice_snprsp_msg = raw_snprsp_valid ? raw_snprsp_msg : cluster_snprsp_msg;
   assign cluster_snprsp_ready = slice_l2_snprsp_ready && !channel_held[CH_SNPRSP];
-  assign l2_slice_ack_valid = cluster_ack_valid && !channel_held[CH_ACK];
+  assign l2_slice_ack_valid = cluster_ack_valid && !channel_held[CH_ACK] || raw_ack_valid;
+  assign l2_slice_ack_msg = raw_ack_valid ? raw_ack_msg : cluster_ack_msg;
   assign cluster_ack_ready = slice_l2_ack_ready && !channel_held[CH_ACK];
-  assign cluster_snp_valid = slice_l2_snp_valid && !channel_held[CH_SNP];
-  assign l2_slice_snp_ready = cluster_snp_ready && !channel_held[CH_SNP];
-  assign cluster_rsp_valid = slice_l2_rsp_valid && !channel_held[CH_RSP];
-  assign l2_slice_rsp_ready = cluster_rsp_ready && !channel_held[CH_RSP];
-  assign cluster_dat_valid = slice_l2_dat_valid && !channel_held[CH_DAT];
-  assign l2_slice_dat_ready = cluster_dat_ready && !channel_held[CH_DAT];
+  assign cluster_snp_valid = slice_l2_snp_valid && !channel_held[CH_SNP] && !raw_takes_snp;
+  assign l2_slice_snp_ready = raw_takes_snp || cluster_snp_ready && !channel_held[CH_SNP];
+  assign cluster_rsp_valid = slice_l2_rsp_valid && !channel_held[CH_RSP] && !raw_takes_rsp;
+  assign l2_slice_rsp_ready = raw_takes_rsp || cluster_rsp_ready && !channel_held[CH_RSP];
+  assign cluster_dat_valid = slice_l2_dat_valid && !channel_held[CH_DAT] && !raw_takes_dat;
+  assign l2_slice_dat_ready = raw_takes_dat || cluster_dat_ready && !channel_held[CH_DAT];
+  assign cluster_credit_valid = slice_l2_credit_valid && !raw_takes_credit;
 
   function automatic void hold_channel(int channel, bit on);
     channel_hold_request[channel] = on;
@@ -2055,6 +2091,244 @@ module tb_top
     end
     wait fork;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Raw core
+  // ---------------------------------------------------------------------------
+
+  // The raw core keeps its own lines and answers every snoop by the L2 rules,
+  // so the slice sees a well-behaved L2 apart from the messages a test makes
+  // wrong on purpose. A line being evicted stays in its eviction buffer until
+  // the WbAck.
+  typedef logic [511:0] raw_line_data_t;
+
+  nb_mesi_e       raw_state       [nb_line_addr_t];
+  raw_line_data_t raw_data        [nb_line_addr_t];
+  bit             raw_evicting    [nb_line_addr_t];
+  nb_snp_msg_t    raw_snoops      [$];
+  localparam int RAW_REQ_CREDITS = 2;
+  int             raw_credits = RAW_REQ_CREDITS;
+  int             raw_next_txn = 0;
+  longint         raw_credit_cycles[$];
+  longint         raw_snoops_answered = 0;
+  // The next snoop answer with data flags its first flit as the last one
+  bit             raw_flaw_snoop_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      raw_state.delete();
+      raw_data.delete();
+      raw_evicting.delete();
+      raw_snoops.delete();
+      raw_credits = RAW_REQ_CREDITS;
+    end else begin
+      if (raw_req_valid && slice_l2_req_ready) raw_credits--;
+      if (slice_l2_credit_valid && raw_takes_credit) begin
+        raw_credits++;
+        raw_credit_cycles.push_back(cycle);
+      end
+      if (slice_l2_snp_valid && raw_takes_snp) raw_snoops.push_back(slice_l2_snp_msg);
+    end
+  end
+
+  // One raw message at a time per channel, because the hold is one bit
+  bit raw_channel_busy[CHANNELS];
+
+  task automatic raw_claim(input int channel);
+    while (raw_channel_busy[channel]) @(posedge clk);
+    raw_channel_busy[channel] = 1'b1;
+    hold_channel(channel, 1'b1);
+    do @(posedge clk); while (!channel_held[channel]);
+  endtask
+
+  function automatic void raw_release(input int channel);
+    hold_channel(channel, 1'b0);
+    raw_channel_busy[channel] = 1'b0;
+  endfunction
+
+  task automatic raw_send_req(input nb_req_msg_t msg, output longint accepted);
+    raw_claim(CH_REQ);
+    raw_req_msg   <= msg;
+    raw_req_valid <= 1'b1;
+    do @(posedge clk); while (rst_n && !slice_l2_req_ready);
+    accepted = cycle;
+    raw_req_valid <= 1'b0;
+    raw_release(CH_REQ);
+  endtask
+
+  task automatic raw_send_wb(input nb_wb_msg_t flits[$], output longint accepted);
+    raw_claim(CH_WB);
+    foreach (flits[i]) begin
+      raw_wb_msg   <= flits[i];
+      raw_wb_valid <= 1'b1;
+      do @(posedge clk); while (rst_n && !slice_l2_wb_ready);
+      if (i == 0) accepted = cycle;
+    end
+    raw_wb_valid <= 1'b0;
+    raw_release(CH_WB);
+  endtask
+
+  task automatic raw_send_snprsp(input nb_snprsp_msg_t flits[$], output longint accepted);
+    raw_claim(CH_SNPRSP);
+    foreach (flits[i]) begin
+      raw_snprsp_msg   <= flits[i];
+      raw_snprsp_valid <= 1'b1;
+      do @(posedge clk); while (rst_n && !slice_l2_snprsp_ready);
+      if (i == 0) accepted = cycle;
+    end
+    raw_snprsp_valid <= 1'b0;
+    raw_release(CH_SNPRSP);
+  endtask
+
+  task automatic raw_send_ack(input nb_trk_t trk, output longint accepted);
+    nb_ack_msg_t msg;
+    msg.core = raw_core;
+    msg.trk  = trk;
+    raw_claim(CH_ACK);
+    raw_ack_msg   <= msg;
+    raw_ack_valid <= 1'b1;
+    do @(posedge clk); while (rst_n && !slice_l2_ack_ready);
+    accepted = cycle;
+    raw_ack_valid <= 1'b0;
+    raw_release(CH_ACK);
+  endtask
+
+  function automatic nb_txn_t raw_txn();
+    raw_next_txn = (raw_next_txn + 1) % (1 << NB_TXN_W);
+    return nb_txn_t'(raw_next_txn);
+  endfunction
+
+  function automatic nb_req_msg_t raw_request(nb_req_op_e op, nb_addr_t address);
+    nb_req_msg_t msg;
+    msg = '0;
+    msg.core = raw_core;
+    msg.txn = raw_txn();
+    msg.op = op;
+    msg.addr = address;
+    return msg;
+  endfunction
+
+  function automatic nb_wb_msg_t raw_flit(nb_wb_op_e op, nb_addr_t address, logic dirty,
+                                          nb_class_e cls, logic [NB_DATA_W-1:0] data,
+                                          logic last);
+    nb_wb_msg_t flit;
+    flit = '0;
+    flit.core = raw_core;
+    flit.op = op;
+    flit.line = line_of(address);
+    flit.dirty = dirty;
+    flit.cls = cls;
+    flit.data = data;
+    flit.last = last;
+    return flit;
+  endfunction
+
+  task automatic raw_wait_credit();
+    int waited;
+    waited = 0;
+    while (raw_credits <= 0) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) tb_fail("raw core: no REQ credit came back");
+    end
+  endtask
+
+  // The first RSP for the raw core's txn at or after a cycle
+  task automatic raw_wait_rsp(input nb_txn_t txn, input longint after, output int index);
+    int waited;
+    waited = 0;
+    forever begin
+      index = find_rsp(int'(raw_core), txn, after);
+      if (index >= 0) break;
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) tb_fail($sformatf("raw core: no RSP for txn %0d", txn));
+    end
+  endtask
+
+  // A line read by the raw core, with its CompAck
+  task automatic raw_read(input nb_req_op_e op, input nb_addr_t address,
+                          output raw_line_data_t data, output logic [1:0] poison,
+                          output nb_mesi_e state);
+    nb_req_msg_t msg;
+    longint accepted;
+    int first;
+    int waited;
+    longint unused_cycle;
+    raw_wait_credit();
+    msg = raw_request(op, {address[NB_ADDR_W-1:NB_LINE_OFFSET_W], 6'd0});
+    raw_send_req(msg, accepted);
+    waited = 0;
+    forever begin
+      first = find_dat(int'(raw_core), msg.txn, accepted);
+      if (first >= 0 && first + 1 < dat_log.size()) break;
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) tb_fail($sformatf("raw core: no DAT for its read of %h", address));
+    end
+    if (dat_log[first+1].msg.core != raw_core || dat_log[first+1].msg.txn != msg.txn ||
+        !dat_log[first+1].msg.last)
+      tb_fail("raw core: the DAT line of its read is not two consecutive flits");
+    data = {dat_log[first+1].msg.data, dat_log[first].msg.data};
+    poison = {dat_log[first+1].msg.poison, dat_log[first].msg.poison};
+    state = dat_log[first].msg.state;
+    raw_state[line_of(address)] = state;
+    raw_data[line_of(address)] = data;
+    raw_send_ack(dat_log[first].msg.trk, unused_cycle);
+  endtask
+
+  // An eviction from the raw core, waited for its WbAck. The flits are given
+  // by the caller, so a test can make them wrong.
+  task automatic raw_evict(input nb_wb_msg_t flits[$], output int ack);
+    longint accepted;
+    nb_txn_t txn;
+    txn = raw_txn();
+    foreach (flits[i]) flits[i].txn = txn;
+    raw_evicting[flits[0].line] = 1'b1;
+    raw_send_wb(flits, accepted);
+    raw_wait_rsp(txn, accepted, ack);
+    raw_evicting.delete(flits[0].line);
+  endtask
+
+  // Snoop answers by the L2 rules, in arrival order
+  initial begin
+    forever begin
+      nb_snp_msg_t snoop;
+      nb_snprsp_msg_t flits[$];
+      nb_snprsp_msg_t flit;
+      nb_mesi_e state;
+      bit data;
+      longint unused_cycle;
+      while (raw_snoops.size() == 0) @(posedge clk);
+      snoop = raw_snoops.pop_front();
+      state = raw_state.exists(snoop.line) ? raw_state[snoop.line] : NB_MESI_I;
+      data = state == NB_MESI_E || state == NB_MESI_M;
+      flit = '0;
+      flit.core = raw_core;
+      flit.trk = snoop.trk;
+      flit.has_data = data;
+      flit.dirty = state == NB_MESI_M;
+      flit.final_shared = snoop.op == NB_SNP_SHARED && state != NB_MESI_I &&
+          !raw_evicting.exists(snoop.line);
+      flits.delete();
+      if (data) begin
+        flit.data = raw_data[snoop.line][255:0];
+        flit.last = raw_flaw_snoop_last;
+        flits.push_back(flit);
+        flit.data = raw_data[snoop.line][511:256];
+        flit.last = 1'b1;
+        flits.push_back(flit);
+        raw_flaw_snoop_last = 1'b0;
+      end else begin
+        flit.last = 1'b1;
+        flits.push_back(flit);
+      end
+      if (flit.final_shared) raw_state[snoop.line] = NB_MESI_S;
+      else raw_state.delete(snoop.line);
+      raw_send_snprsp(flits, unused_cycle);
+      raw_snoops_answered++;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Tests
