@@ -8,6 +8,7 @@
 `include "top_r3_llc_victim_busy.svh"
 `include "top_r4_forward_wake.svh"
 `include "error_helpers.svh"
+`include "port_error_helpers.svh"
 `include "top_r8_poison_wb.svh"
 `include "top_r15_reset_axi_busy.svh"
 `include "top_fwd_pin_wbb.svh"
