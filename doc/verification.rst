@@ -47,8 +47,9 @@ initial value.
        register map.
    * - ``nb_axi_mem``
      - AXI4 memory with random latency, backpressure per channel, reordering
-       and interleaving, and poison, read errors and write errors on request.
-       It fails an AR of a line whose write still waits for its B.
+       and interleaving, and poison, read errors and write errors (SLVERR or
+       DECERR) on chosen lines. It can hold every B back, and it fails an AR
+       of a line whose write still waits for its B.
    * - ``nb_io_bfm``, ``nb_apb_bfm``
      - Masters for the I/O slave port and the registers
    * - ``nb_reset_port_chk``
@@ -57,7 +58,11 @@ initial value.
      - Cover points seen at the ports (see `Cover points`_)
 
 A channel gate in ``tb_top`` can hold any upstream channel, which is how the
-race tests choose an order. Every test ends with a full flush through the
+race tests choose an order. A test can also play core 15 itself as a raw
+core, to send messages that no L2 model would (a reserved opcode, a wrong
+``last``, an unexpected snoop answer or CompAck, a REQ without a credit). The
+raw core answers snoops by the L2 rules, and the slice's messages and credits
+for it never reach the cluster. Every test ends with a full flush through the
 registers, after which the LLC and SF must be empty and memory alone must
 equal the scoreboard. A test that checks every snoop against its own
 one-request model (``top_policy_exact``) skips this with ``+no_final_flush``.
@@ -390,6 +395,23 @@ Errors
    * - ``top_scrub_smoke``, ``top_scrub_errors``
      - The patrol scrubber corrects single-bit errors and poisons double-bit
        ones, each counted once
+   * - ``top_axi_errors``
+     - SLVERR on the B of a bypassed WriteBack and of a full-flush write,
+       DECERR on the B of an I/O write, and SLVERR and DECERR on R under a
+       core read and an I/O read, beside twelve cores of checked traffic.
+       Each is counted, raises its interrupt, fills the first-error record,
+       and leaves memory with the line's older value or the reader with
+       poison. Points ``cp_memory_write_error``,
+       ``cp_error_logged_axi_write``, ``cp_memory_read_error`` and
+       ``cp_error_logged_axi_read``
+   * - ``top_protocol_errors``
+     - Every upstream protocol error of the error table, sent by the raw
+       core beside twelve cores of checked traffic: REQs with each reserved
+       ``op``, an atomic with the reserved ``amo_op``, misaligned atomics of
+       both sizes, WBs with each reserved class, a WB and a snoop answer whose
+       ``last`` disagrees with the header, unexpected snoop answers and
+       CompAcks, and REQs without a credit. Points
+       ``cp_error_logged_protocol`` and ``cp_request_error_answer``
 
 Unit testbench: ``tb_data_array``.
 
@@ -409,10 +431,45 @@ Resets
      - Reset with the MSHRs nearly all taken, with an AXI burst half done,
        and during the walk of the previous reset
    * - ``top_r15_reset_axi_busy``
-     - Reset with memory reads and writes and I/O reads and writes all in
-       flight
+     - Reset in a cycle in which memory reads and writes and I/O reads and
+       writes are all open. Point ``cp_reset_with_memory_and_io_busy``
+   * - ``top_reset_ports_first_cycle``
+     - The same reset, then an APB read started during reset and answered in
+       the first cycle after it, and a REQ, a WB, a snoop answer, a CompAck
+       and I/O reads and writes presented during the walk. REQ must be taken
+       in the cycle ``INIT_DONE`` rises, and no port earlier. Points
+       ``cp_reset_with_memory_and_io_busy``, ``cp_request_held_through_walk``
+       and ``cp_ack_backpressure_held``
 
 The slice has one reset domain, so every reset is of the whole slice.
+
+Backpressure
+------------
+
+Most channels are held by the models' random stalls in the random tests.
+These tests hold the three that no other test held long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_ack_backpressure``
+     - Fifteen cores of hit traffic that ends every read with a CompAck, and
+       the cycles in which the slice held ACK ready low, then a CompAck held
+       through a whole initialization walk, dropped and counted as a
+       protocol error. Point ``cp_ack_backpressure_held``
+   * - ``top_mem_b_backpressure``
+     - Memory holds every B back for stretches of 300 to 700 cycles while
+       sixteen cores evict dirty lines through two ways per set at a write
+       cap of eight. Reads, the write cap and the final memory image are
+       checked. It also counts the cycles in which the slice held BREADY
+       low, the form of ``cp_mem_b_backpressure_held``
+   * - ``top_io_ar_backpressure``
+     - Four I/O streams queue two-line reads at ``IO_CAP`` one while eight
+       cores write the same lines, and every line read is checked against
+       the line's history. Point ``cp_io_ar_backpressure_held``
 
 Performance
 -----------
@@ -710,6 +767,19 @@ Ten points were never hit. They stay declared.
    * - ``cp_io_ar_backpressure_held``
      - No test held an I/O AR for two cycles with ``arready`` low. Not
        analysed further.
+
+The tests of the memory-port and protocol errors, the reset of busy ports
+and the held backpressure were added after this run, and ``make coverage``
+has not been run with them, so the figures above are unchanged. They aim at
+six of the ten points: ``cp_memory_write_error`` and
+``cp_error_logged_axi_write`` (``top_axi_errors``),
+``cp_error_logged_protocol`` (``top_protocol_errors``),
+``cp_reset_with_memory_and_io_busy`` (``top_r15_reset_axi_busy`` and
+``top_reset_ports_first_cycle``), ``cp_ack_backpressure_held``
+(``top_ack_backpressure``) and ``cp_io_ar_backpressure_held``
+(``top_io_ar_backpressure``). ``cp_mem_b_backpressure_held`` needs the slice
+itself to hold BREADY low, which ``top_mem_b_backpressure`` counts but does
+not require.
 
 This run used the halving test at 190 operations per core, where five cores
 halved. It was then raised to 300, where all sixteen halve. The reset points

@@ -26,3 +26,10 @@
 `include "tests_walk.svh"
 `include "tests_cover.svh"
 `include "tests_seeds.svh"
+
+`include "top_axi_errors.svh"
+`include "top_protocol_errors.svh"
+`include "top_reset_ports_first_cycle.svh"
+`include "top_ack_backpressure.svh"
+`include "top_mem_b_backpressure.svh"
+`include "top_io_ar_backpressure.svh"
