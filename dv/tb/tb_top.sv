@@ -518,6 +518,8 @@ module tb_top
   nb_snprsp_msg_t raw_snprsp_msg = '0;
   logic           raw_ack_valid = 1'b0;
   nb_ack_msg_t    raw_ack_msg = '0;
+  logic           raw_req_shown;
+  logic           raw_req_taken;
   logic           raw_takes_snp;
   logic           raw_takes_rsp;
   logic           raw_takes_dat;
@@ -528,8 +530,13 @@ module tb_top
   assign raw_takes_dat = raw_core_on && (slice_l2_dat_msg.core == raw_core);
   assign raw_takes_credit = raw_core_on && (slice_l2_credit_core == raw_core);
 
+  // REQ is never held for the raw core, because the L2 models check that REQ
+  // ready stays high after the walk. A raw REQ goes in the cycles the
+  // cluster leaves free, and REQ ready is high in every one of them.
+  assign raw_req_shown = raw_req_valid && !(cluster_req_valid && !channel_held[CH_REQ]);
+  assign raw_req_taken = raw_req_shown && slice_l2_req_ready;
   assign l2_slice_req_valid = cluster_req_valid && !channel_held[CH_REQ] || raw_req_valid;
-  assign l2_slice_req_msg = raw_req_valid ? raw_req_msg : cluster_req_msg;
+  assign l2_slice_req_msg = raw_req_shown ? raw_req_msg : cluster_req_msg;
   assign cluster_req_ready = slice_l2_req_ready && !channel_held[CH_REQ];
   assign l2_slice_wb_valid = cluster_wb_valid && !channel_held[CH_WB] || raw_wb_valid;
   assign l2_slice_wb_msg = raw_wb_valid ? raw_wb_msg : cluster_wb_msg;
@@ -2066,8 +2073,10 @@ module tb_top
   task automatic owner_final_reads();
     for (int core = 0; core < NB_CORES; core++) begin
       fork
-        automatic int reader = core;
-        for (int index = reader; index < owner_lines(); index += NB_CORES) begin
+        // The raw core's L2 model is idle, so its lines are read by core 0
+        automatic int reader = raw_core_on && core == int'(raw_core) ? 0 : core;
+        automatic int first = core;
+        for (int index = first; index < owner_lines(); index += NB_CORES) begin
           for (int word = 0; word < 8; word++) begin
             nb_addr_t address;
             logic [63:0] value;
@@ -2122,7 +2131,7 @@ module tb_top
       raw_snoops.delete();
       raw_credits = RAW_REQ_CREDITS;
     end else begin
-      if (raw_req_valid && slice_l2_req_ready) raw_credits--;
+      if (raw_req_taken) raw_credits--;
       if (slice_l2_credit_valid && raw_takes_credit) begin
         raw_credits++;
         raw_credit_cycles.push_back(cycle);
@@ -2137,12 +2146,13 @@ module tb_top
   task automatic raw_claim(input int channel);
     while (raw_channel_busy[channel]) @(posedge clk);
     raw_channel_busy[channel] = 1'b1;
+    if (channel == CH_REQ) return;
     hold_channel(channel, 1'b1);
     do @(posedge clk); while (!channel_held[channel]);
   endtask
 
   function automatic void raw_release(input int channel);
-    hold_channel(channel, 1'b0);
+    if (channel != CH_REQ) hold_channel(channel, 1'b0);
     raw_channel_busy[channel] = 1'b0;
   endfunction
 
@@ -2150,7 +2160,7 @@ module tb_top
     raw_claim(CH_REQ);
     raw_req_msg   <= msg;
     raw_req_valid <= 1'b1;
-    do @(posedge clk); while (rst_n && !slice_l2_req_ready);
+    do @(posedge clk); while (rst_n && !raw_req_taken);
     accepted = cycle;
     raw_req_valid <= 1'b0;
     raw_release(CH_REQ);

@@ -50,20 +50,18 @@ task automatic top_io_ar_backpressure();
   hold_clear();
   hold_counting = 1'b1;
 
-  fork
-    for (int core = 0; core < 8; core++) begin
-      fork
-        automatic int worker = core;
-        owner_traffic(worker, 150, 50, 1600 + worker);
-      join_none
-    end
-    for (int stream = 0; stream < 4; stream++) begin
-      fork
-        automatic int index = stream;
-        io_ar_stream(index + 1, 12, owner_lines());
-      join_none
-    end
-  join
+  for (int core = 0; core < 8; core++) begin
+    fork
+      automatic int worker = core;
+      owner_traffic(worker, 150, 50, 1600 + worker);
+    join_none
+  end
+  for (int stream = 0; stream < 4; stream++) begin
+    fork
+      automatic int index = stream;
+      io_ar_stream(index + 1, 12, owner_lines());
+    join_none
+  end
   wait fork;
   hold_counting = 1'b0;
 

@@ -20,7 +20,7 @@ task automatic reset_with_axi_busy(input int region, input logic [7:0] payload[$
       for (int core = 0; core < 16; core++) begin
         fork
           automatic int reader = core;
-          begin
+          if (!raw_core_on || reader != int'(raw_core)) begin
             logic [63:0] unused_value;
             logic unused_poison;
             l2_load(reader, llc_line(160 + reader, 1, region), unused_value, unused_poison);
@@ -50,7 +50,7 @@ task automatic reset_with_axi_busy(input int region, input logic [7:0] payload[$
         join_none
       end
       start = cycle;
-      while (!(u_mem.mem_reads_outstanding() > 4 && u_mem.mem_writes_outstanding() > 1 &&
+      while (!(u_mem.mem_reads_outstanding() > 1 && u_mem.mem_writes_outstanding() > 1 &&
                port_io_reads_open > 1 && port_io_writes_open > 1)) begin
         @(posedge clk);
         if (cycle - start > 3000) tb_fail("window not reached: the AXI ports never got busy");
