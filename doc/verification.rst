@@ -779,7 +779,9 @@ six of the ten points: ``cp_memory_write_error`` and
 (``top_ack_backpressure``) and ``cp_io_ar_backpressure_held``
 (``top_io_ar_backpressure``). ``cp_mem_b_backpressure_held`` needs the slice
 itself to hold BREADY low, which ``top_mem_b_backpressure`` counts but does
-not require.
+not require. On its seeds 1 to 3 the memory held B back for over 21,000
+cycles with the slice at its write cap, and the slice never held BREADY low,
+so the point stays unmet.
 
 This run used the halving test at 190 operations per core, where five cores
 halved. It was then raised to 300, where all sixteen halve. The reset points
