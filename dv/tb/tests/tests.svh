@@ -8,6 +8,7 @@
 `include "top_r3_llc_victim_busy.svh"
 `include "top_r4_forward_wake.svh"
 `include "error_helpers.svh"
+`include "port_error_helpers.svh"
 `include "top_r8_poison_wb.svh"
 `include "top_r15_reset_axi_busy.svh"
 `include "top_fwd_pin_wbb.svh"
@@ -25,3 +26,10 @@
 `include "tests_walk.svh"
 `include "tests_cover.svh"
 `include "tests_seeds.svh"
+
+`include "top_axi_errors.svh"
+`include "top_protocol_errors.svh"
+`include "top_reset_ports_first_cycle.svh"
+`include "top_ack_backpressure.svh"
+`include "top_mem_b_backpressure.svh"
+`include "top_io_ar_backpressure.svh"
