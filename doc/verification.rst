@@ -47,8 +47,9 @@ initial value.
        register map.
    * - ``nb_axi_mem``
      - AXI4 memory with random latency, backpressure per channel, reordering
-       and interleaving, and poison, read errors and write errors on request.
-       It fails an AR of a line whose write still waits for its B.
+       and interleaving, and poison, read errors and write errors (SLVERR or
+       DECERR) on chosen lines. It can hold every B back, and it fails an AR
+       of a line whose write still waits for its B.
    * - ``nb_io_bfm``, ``nb_apb_bfm``
      - Masters for the I/O slave port and the registers
    * - ``nb_reset_port_chk``
@@ -57,7 +58,11 @@ initial value.
      - Cover points seen at the ports (see `Cover points`_)
 
 A channel gate in ``tb_top`` can hold any upstream channel, which is how the
-race tests choose an order. Every test ends with a full flush through the
+race tests choose an order. A test can also play core 15 itself as a raw
+core, to send messages that no L2 model would (a reserved opcode, a wrong
+``last``, an unexpected snoop answer or CompAck, a REQ without a credit). The
+raw core answers snoops by the L2 rules, and the slice's messages and credits
+for it never reach the cluster. Every test ends with a full flush through the
 registers, after which the LLC and SF must be empty and memory alone must
 equal the scoreboard. A test that checks every snoop against its own
 one-request model (``top_policy_exact``) skips this with ``+no_final_flush``.
@@ -75,7 +80,9 @@ The unit testbenches each have their own model of the unit's rules.
      - The tag pipeline with the testbench playing the arbiter and the
        trackers
    * - ``tb_trackers``
-     - The tracker file against a tracker model
+     - The tracker file against a tracker model, and the pipe's record of
+       every P1 operation: first passes, passes of an MSHR taken again with
+       another request, and the first request after a reset
    * - ``tb_line_buf``
      - Every writer and reader port of the line buffers against a copy of
        every line
@@ -140,6 +147,9 @@ Coherence flows
    * - ``top_random_16core`` (seeds 1 to 4)
      - Sixteen cores over more lines than the SF and LLC hold, backpressure
        on every channel, reordering memory
+   * - ``top_random_16core`` (seed 9, ``+req_noise``)
+     - The same, with random atomic fields and address bits [5:0] in every
+       read and Upgrade, which draw no error answer
    * - ``top_random_hot`` (seeds 1 to 4)
      - Sixteen cores on two LLC sets and four SF sets, so back-invalidations,
        chains and forwards happen all the time
@@ -148,9 +158,18 @@ Coherence flows
        memory alone, and full SF sets
    * - ``top_random_mix`` (seed 6)
      - Sixteen cores, I/O writes with and without stash, partition changes,
-       range and set/way commands, all on one hot set of lines at once. It
-       counts fourteen kinds of event and fails when one never happens, which
-       it does today (no range clean runs), so it is a known failure
+       range and set/way commands, all on one hot set of lines at once. The
+       register actions take turns, commands first, and count only while the
+       cores run. It counts fourteen kinds of event and fails when one never
+       happens, which on seed 6 it does (no allocation at a partition limit),
+       so it is a known failure
+   * - ``top_upgrade_grant_dirty``
+     - UpgradeGrant from a sharer, alone and beside another sharer, over a
+       dirty LLC copy: the grant carries ``dirty`` (M) and the copy becomes
+       clean. Port traffic never leaves a dirty copy beside a sharer, so the
+       test sets the dirty bit of a clean copy through the backdoor, with the
+       entry's check bits. Aims at ``cp_upgrade_grant_dirty``,
+       ``cp_upgrade_in_presence_alone``, ``cp_upgrade_in_presence_with_sharers``
 
 Hazards and forwarding
 ----------------------
@@ -188,6 +207,41 @@ Hazards and forwarding
 
 Unit testbenches: ``tb_trackers``, ``tb_line_buf``.
 
+The two known-issue tests above cannot build their window at the slice ports,
+because the forwarding read keeps the line's SF way until its WBB retires (see
+doc/protocol_models.rst). ``tb_trackers`` drives the tracker file's own ports,
+so it builds the same states directly and checks the RTL of both rules there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Case in ``tb_trackers``
+     - State built and expected outcome
+     - Counted, fails when zero
+   * - write order toward memory
+     - A WriteBack of B drains to memory with AWREADY low. A ReadShared of B
+       forwards from it at P1, meets a dirty X owner at P4 and drops the
+       forward, so it owes a write of B. Then a dirty victim of B waits for
+       memory while a back-invalidation of B, placed behind it, gets dirty
+       data. The second write of each pair may send its AW only after the
+       first tracker has retired, from the head of the chain.
+     - writes of a line owed behind an unsent write of it (3 on seed 1),
+       and the AWs checked in order (4)
+   * - forwarding only from the tail
+     - A ReadShared forwards from a draining WBB of B and a ReadUnique of B
+       comes next. Then a back-invalidation of B with newer dirty data is
+       placed behind a second draining WBB, and a ReadShared of B looks the
+       line up. Neither later read may forward, and each takes effect only
+       after every tracker ahead of it has retired (the forwarding read and
+       its WBB, or the WBB and the back-invalidation).
+     - newer data behind a draining WBB, and P1 lookups that met such a WBB
+       while it was not the tail
+
+The testbench plays the tag pipe and forwards whatever the CAM allows, so the
+rule that only ReadShared and ReadUnique forward is the tag pipe's and is not
+checked here.
+
 Replacement and learning
 ------------------------
 
@@ -216,6 +270,12 @@ Replacement and learning
        Every verdict vector and, at the end, every core's counters are
        predicted by a reference model fed with the slice's learning events,
        and the events are checked against the ports.
+   * - ``top_learn_shift_limit``
+     - Three halvings of one core at the largest shift, n = 8: two in dynamic
+       mode with E(4) = 0 and one in static mode with ``STATIC_N`` written as
+       12. Two of them declare class 1 live where n = 7 would declare it dead.
+       Aims at ``cp_class_declared_dead``, ``cp_verdict_published``,
+       ``cp_sample_read_hit_counted``
 
 Unit testbenches: ``tb_srrip``, ``tb_sample_set``, ``tb_learn``,
 ``tb_verdict``, ``tb_learn_regs``.
@@ -246,6 +306,13 @@ Bypass and allocation
        memory without a candidate
    * - ``top_r1_mem_write_order``
      - Atomic results that bypass the LLC because no partition may allocate
+   * - ``top_policy_dead_messages``
+     - Messages that eviction rule 7 keeps an L2 from sending, from L2 models
+       told to send them, against the reference model: a dead clean
+       WriteBack in an ordinary set, dropped on a miss and set to RRPV 3 on a
+       hit, and dead EvictNotices and WriteBacks in a sample set, handled as
+       live. Aims at ``cp_writeback_clean_miss_dead_dropped`` and
+       ``cp_writeback_hit_dead``
 
 Partitions
 ----------
@@ -345,6 +412,12 @@ Maintenance, flush and registers
    * - ``top_maint_smoke``
      - Range clean and clean-invalidate, set/way clean-invalidate and
        command rejection
+   * - ``top_maint_setway_clean``
+     - Set/way clean of dirty lines in ways 0, 3, 9 and 15 (memory takes the
+       data, the line stays valid and clean, the next read hits with E), of a
+       clean way an L2 holds, of an invalid way, and of a way a waiting atomic
+       owns, which the command waits for. Aims at ``cp_setway_clean``,
+       ``cp_atomic_llc_hit``, ``cp_atomic_with_holders``
    * - ``top_maint_share``
      - A range clean-invalidate beside LLC hit traffic finishes within its
        share of pipeline slots
@@ -364,8 +437,10 @@ Maintenance, flush and registers
    * - ``top_walk_idle_flush``
      - The cycles of an idle full flush, with and without dirty lines
    * - ``top_walk_scrub_revisit``
-     - A patrol pass that meets a busy way comes back to it. No scrub pass
-       meets a busy way today, so it is a known failure
+     - A patrol pass that meets a busy way comes back to it. Atomics on four
+       lines that L2s hold in M own their ways while the holders delay their
+       snoop answers, and the scrubber passes those ways meanwhile. Aims at
+       ``cp_scrub_pass``
 
 Every test also ends with a full flush (see `Testbench`_).
 
@@ -390,6 +465,23 @@ Errors
    * - ``top_scrub_smoke``, ``top_scrub_errors``
      - The patrol scrubber corrects single-bit errors and poisons double-bit
        ones, each counted once
+   * - ``top_axi_errors``
+     - SLVERR on the B of a bypassed WriteBack and of a full-flush write,
+       DECERR on the B of an I/O write, and SLVERR and DECERR on R under a
+       core read and an I/O read, beside twelve cores of checked traffic.
+       Each is counted, raises its interrupt, fills the first-error record,
+       and leaves memory with the line's older value or the reader with
+       poison. Points ``cp_memory_write_error``,
+       ``cp_error_logged_axi_write``, ``cp_memory_read_error`` and
+       ``cp_error_logged_axi_read``
+   * - ``top_protocol_errors``
+     - Every upstream protocol error of the error table, sent by the raw
+       core beside twelve cores of checked traffic: REQs with each reserved
+       ``op``, an atomic with the reserved ``amo_op``, misaligned atomics of
+       both sizes, WBs with each reserved class, a WB and a snoop answer whose
+       ``last`` disagrees with the header, unexpected snoop answers and
+       CompAcks, and REQs without a credit. Points
+       ``cp_error_logged_protocol`` and ``cp_request_error_answer``
 
 Unit testbench: ``tb_data_array``.
 
@@ -409,10 +501,45 @@ Resets
      - Reset with the MSHRs nearly all taken, with an AXI burst half done,
        and during the walk of the previous reset
    * - ``top_r15_reset_axi_busy``
-     - Reset with memory reads and writes and I/O reads and writes all in
-       flight
+     - Reset in a cycle in which memory reads and writes and I/O reads and
+       writes are all open. Point ``cp_reset_with_memory_and_io_busy``
+   * - ``top_reset_ports_first_cycle``
+     - The same reset, then an APB read started during reset and answered in
+       the first cycle after it, and a REQ, a WB, a snoop answer, a CompAck
+       and I/O reads and writes presented during the walk. REQ must be taken
+       in the cycle ``INIT_DONE`` rises, and no port earlier. Points
+       ``cp_reset_with_memory_and_io_busy``, ``cp_request_held_through_walk``
+       and ``cp_ack_backpressure_held``
 
 The slice has one reset domain, so every reset is of the whole slice.
+
+Backpressure
+------------
+
+Most channels are held by the models' random stalls in the random tests.
+These tests hold the three that no other test held long.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Aim
+   * - ``top_ack_backpressure``
+     - Fifteen cores of hit traffic that ends every read with a CompAck, and
+       the cycles in which the slice held ACK ready low, then a CompAck held
+       through a whole initialization walk, dropped and counted as a
+       protocol error. Point ``cp_ack_backpressure_held``
+   * - ``top_mem_b_backpressure``
+     - Memory holds every B back for stretches of 300 to 700 cycles while
+       sixteen cores evict dirty lines through two ways per set at a write
+       cap of eight. Reads, the write cap and the final memory image are
+       checked. It also counts the cycles in which the slice held BREADY
+       low, the form of ``cp_mem_b_backpressure_held``
+   * - ``top_io_ar_backpressure``
+     - Four I/O streams queue two-line reads at ``IO_CAP`` one while eight
+       cores write the same lines, and every line read is checked against
+       the line's history. Point ``cp_io_ar_backpressure_held``
 
 Performance
 -----------
@@ -698,8 +825,8 @@ Ten points were never hit. They stay declared.
    * - ``cp_upgrade_grant_dirty``
      - No Upgrade from a sharer met a dirty LLC copy
    * - ``cp_dynamic_shift_above_eight``
-     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, and no
-       halving of any test came near that
+     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, which
+       the counters cannot reach (see below)
    * - ``cp_reset_with_memory_and_io_busy``
      - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
        its reset the port counts never showed memory reads, memory writes, I/O
@@ -710,6 +837,38 @@ Ten points were never hit. They stay declared.
    * - ``cp_io_ar_backpressure_held``
      - No test held an I/O AR for two cycles with ``arready`` low. Not
        analysed further.
+
+Since this run, ``top_maint_setway_clean`` runs set/way clean and
+``top_upgrade_grant_dirty`` reaches an UpgradeGrant on a dirty LLC copy.
+``make coverage`` has not been run again, so the table above still lists
+both points. The dirty copy beside a sharer is set up through the backdoor,
+because no port traffic leads to it. Every flow that makes an LLC copy dirty
+(WriteBack, back-invalidation data, atomic, I/O write) leaves the line with
+no holder, the first reader then gets E or M and the copy turns clean, and
+the copy of a line with an owner is clean. Sharers come only from an owner,
+so they never meet a dirty copy.
+
+``cp_dynamic_shift_above_eight`` cannot be hit at the ports. Every sample
+eviction adds one to exactly one E counter, and the counters halve every 128
+sample evictions, so S stays below 256 at every verdict and n is at most 7
+whenever E_c(4) is not zero. Any n of 8 or more also gives the same verdict,
+because no E counter exceeds 255. ``top_learn_shift_limit`` checks the
+verdicts at n = 8 instead, in both modes.
+
+The tests of the memory-port and protocol errors, the reset of busy ports
+and the held backpressure were added after this run, and ``make coverage``
+has not been run with them, so the figures above are unchanged. They aim at
+six of the ten points: ``cp_memory_write_error`` and
+``cp_error_logged_axi_write`` (``top_axi_errors``),
+``cp_error_logged_protocol`` (``top_protocol_errors``),
+``cp_reset_with_memory_and_io_busy`` (``top_r15_reset_axi_busy`` and
+``top_reset_ports_first_cycle``), ``cp_ack_backpressure_held``
+(``top_ack_backpressure``) and ``cp_io_ar_backpressure_held``
+(``top_io_ar_backpressure``). ``cp_mem_b_backpressure_held`` needs the slice
+itself to hold BREADY low, which ``top_mem_b_backpressure`` counts but does
+not require. On its seeds 1 to 3 the memory held B back for over 21,000
+cycles with the slice at its write cap, and the slice never held BREADY low,
+so the point stays unmet.
 
 This run used the halving test at 190 operations per core, where five cores
 halved. It was then raised to 300, where all sixteen halve. The reset points

@@ -52,6 +52,11 @@ module nb_issue_arb
   output logic         arb_trk_spare_take_p0,
   output nb_trk_t      arb_trk_spare_id_p0,
 
+  // Operand store of the modify step
+  output logic                 arb_mod_alloc_p0,
+  output logic [NB_MSHR_W-1:0] arb_mod_alloc_id_p0,
+  output nb_amo_args_t         arb_mod_args_p0,
+
   // Pipe
   output logic          arb_pipe_valid_p0,
   output nb_pipe_op_t   arb_pipe_op_p0,
@@ -362,6 +367,7 @@ module nb_issue_arb
     logic        spare;
     nb_pipe_op_t op;
     nb_trk_rec_t rec;
+    nb_amo_args_t args;
   } issue_view_t;
 
   issue_view_t view_of[2];
@@ -378,6 +384,8 @@ module nb_issue_arb
     logic           ms_take;
     nb_maint_pass_t ms_pass;
     nb_req_msg_t    core_msg;
+    logic           core_amo;
+    logic           core_op_reserved;
     issue_view_t    v;
 
     assign maint_ready = maint_open && ((maint_arb_pass.op != NB_OP_MAINT_LINE) ||
@@ -385,6 +393,13 @@ module nb_issue_arb
     assign io_ready    = io_open && Shared;
     assign core_any    = core_common && (Shared ? (|core_open) : (|core_open_idle));
     assign core_msg    = Shared ? msg_all : msg_idle;
+
+    // The error flags of an atomic are judged here, so that P4 needs none of
+    // its operands. A read or an Upgrade leaves the atomic fields and the low
+    // address bits undefined, and a reserved REQ op is answered like a
+    // reserved atomic operation.
+    assign core_amo         = req_to_pipe_op(core_msg.op) == NB_OP_ATOMIC;
+    assign core_op_reserved = core_msg.op > NB_REQ_ATOMIC;
 
     assign ms_any        = maint_ready || scrub_ready;
     assign ms_pick_scrub = scrub_ready && (!maint_ready || ms_turn_q);
@@ -444,21 +459,27 @@ module nb_issue_arb
         v.rec.part  = io_arb_op.part;
         v.rec.stash = io_arb_op.stash;
       end else begin
-        v.rec.op          = req_to_pipe_op(core_msg.op);
-        v.rec.src         = NB_SRC_CORE;
-        v.rec.core        = core_msg.core;
-        v.rec.txn         = core_msg.txn;
-        v.rec.line        = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
-        v.rec.offset      = core_msg.addr[NB_LINE_OFFSET_W-1:0];
-        v.rec.part        = core_msg.part;
-        v.rec.amo_op      = core_msg.amo_op;
-        v.rec.amo_dword   = core_msg.amo_dword;
-        v.rec.amo_operand = core_msg.amo_operand;
-        v.rec.amo_compare = core_msg.amo_compare;
-        // A reserved REQ op is answered like a reserved atomic operation
-        if (core_msg.op > NB_REQ_ATOMIC) begin
-          v.rec.amo_op = nb_amo_op_e'(3'd7);
-        end
+        v.rec.op             = req_to_pipe_op(core_msg.op);
+        v.rec.src            = NB_SRC_CORE;
+        v.rec.core           = core_msg.core;
+        v.rec.txn            = core_msg.txn;
+        v.rec.line           = core_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+        v.rec.part           = core_msg.part;
+        v.rec.amo_reserved   = core_op_reserved ||
+                               (core_amo && nb_amo_reserved(core_msg.amo_op));
+        v.rec.amo_misaligned = core_amo && nb_amo_misaligned(
+            core_msg.amo_dword, core_msg.addr[NB_LINE_OFFSET_W-1:0]
+        );
+        v.rec.amo_beat       = core_amo && core_msg.addr[NB_LINE_OFFSET_W-1];
+      end
+
+      // Operand row of every MSHR taken, zero unless it is an atomic
+      if (v.core && core_amo) begin
+        v.args.op      = core_op_reserved ? nb_amo_op_e'(3'd7) : core_msg.amo_op;
+        v.args.dword   = core_msg.amo_dword;
+        v.args.offset  = core_msg.addr[4:0];
+        v.args.operand = core_msg.amo_operand;
+        v.args.compare = core_msg.amo_compare;
       end
     end
 
@@ -518,6 +539,10 @@ module nb_issue_arb
   assign arb_trk_alloc_p0     = issue_core || issue_io || issue_ms_line;
   assign arb_trk_alloc_id_p0  = nb_trk_t'(mshr_pick);
   assign arb_trk_alloc_rec_p0 = view.rec;
+
+  assign arb_mod_alloc_p0    = arb_trk_alloc_p0;
+  assign arb_mod_alloc_id_p0 = mshr_pick;
+  assign arb_mod_args_p0     = pipe_all_init_done ? view.args : '0;
 
   assign arb_trk_spare_take_p0 = issue_spare;
   assign arb_trk_spare_id_p0   = trk_arb_spare_id;

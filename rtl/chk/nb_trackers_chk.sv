@@ -22,6 +22,7 @@ module nb_trackers_chk
     input nb_trk_t              arb_trk_pass_id_p0,
     input logic                 arb_trk_alloc_p0,
     input nb_trk_t              arb_trk_alloc_id_p0,
+    input nb_trk_rec_t          arb_trk_alloc_rec_p0,
     input logic                 arb_trk_spare_take_p0,
     input nb_trk_t              arb_trk_spare_id_p0,
     input logic                 pipe_all_p1_valid,
@@ -78,7 +79,9 @@ module nb_trackers_chk
     input nb_trk_vec_t   pinned,
     input nb_trk_vec_t   fwd_hold,
     input nb_trk_t       fwd_src   [NB_TRACKERS],
-    input nb_trk_rec_t   rec       [NB_TRACKERS],
+    input nb_pipe_opcode_e rec_op  [NB_TRACKERS],
+    input nb_core_t      rec_core  [NB_TRACKERS],
+    input nb_trk_mshr_view_t mshr_rec [NB_MSHRS],
     input nb_line_addr_t line      [NB_TRACKERS],
     input nb_trk_vec_t   pass_req,
     input nb_trk_vec_t   retire,
@@ -89,7 +92,8 @@ module nb_trackers_chk
     input logic          p1_grant_q,
     input nb_trk_t       p1_id_q,
     input logic          p1_fwd,
-    input nb_trk_t       rsp_id
+    input nb_trk_t       rsp_id,
+    input nb_trk_vec_t   trail
 );
 
   // ---------------------------------------------------------------------
@@ -358,6 +362,79 @@ module nb_trackers_chk
   assert property (@(posedge clk) disable iff (!rst_n) head_ok);
 
   // ---------------------------------------------------------------------
+  // Chain invariants of the line proof. Links go forward to a blocked
+  // member of the same line, every chain is one list from its head, a WBB is
+  // pinned by exactly the read that forwards from it, and one passed member
+  // per line has no passed successor, which is where P4 inserts.
+
+  logic    list_ok;
+  logic    last_ok;
+  nb_trk_t walk;
+  int      walked;
+  int      members;
+
+  always_comb begin
+    list_ok = 1'b1;
+    last_ok = 1'b1;
+    walk    = '0;
+    walked  = 0;
+    members = 0;
+    for (int h = 0; h < NB_TRACKERS; h++) begin
+      if (in_cam[h] && !blocked[h]) begin
+        members = 0;
+        for (int t = 0; t < NB_TRACKERS; t++) if (in_cam[t] && line[t] == line[h]) members++;
+        walk   = nb_trk_t'(h);
+        walked = 1;
+        for (int k = 1; k < NB_TRACKERS; k++) begin
+          if (succ_valid[walk] && walked < members) begin
+            walk = succ[walk];
+            walked++;
+          end
+        end
+        if (walked != members || succ_valid[walk]) list_ok = 1'b0;
+      end
+      for (int j = h + 1; j < NB_TRACKERS; j++) begin
+        if (in_cam[h] && in_cam[j] && line[h] == line[j] && passed[h] && !trail[h] &&
+            passed[j] && !trail[j]) begin
+          last_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_chain_list :
+  assert property (@(posedge clk) disable iff (!rst_n) list_ok);
+  a_one_last_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) last_ok);
+
+  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_links
+    a_succ_forward :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      succ_valid[t] |-> in_cam[t] && succ[t] < nb_trk_t'(NB_TRACKERS) &&
+                        succ[t] != nb_trk_t'(t) && in_cam[succ[t]] && blocked[succ[t]] &&
+                        line[succ[t]] == line[t]);
+    a_trail_linked :
+    assert property (@(posedge clk) disable iff (!rst_n) trail[t] |-> succ_valid[t]);
+    a_fwd_hold_linked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_hold[t] |-> in_cam[t] && blocked[t] &&
+                      fwd_src[t] >= nb_trk_t'(NB_MSHRS) && pinned[fwd_src[t]] &&
+                      succ_valid[fwd_src[t]] && succ[fwd_src[t]] == nb_trk_t'(t));
+    a_pinned_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pinned[t] |-> t >= NB_MSHRS && succ_valid[t] && fwd_hold[succ[t]] &&
+                    fwd_src[succ[t]] == nb_trk_t'(t));
+    a_idle_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !busy[t] || spare[t] |-> !(pass_req[t] || waiting[t] || in_cam[t] || blocked[t] ||
+                                 succ_valid[t] || pinned[t] || fwd_hold[t] || in_pipe[t] ||
+                                 trail[t]));
+    a_ask_outside_pipe :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pass_req[t] || waiting[t] |-> !in_pipe[t] && !(pass_req[t] && waiting[t]));
+  end
+
+  // ---------------------------------------------------------------------
   // Retirement with nothing outstanding
 
   for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_retire
@@ -394,7 +471,7 @@ module nb_trackers_chk
     for (int m = 0; m < NB_MSHRS; m++) begin
       if (trk_arb_mshr_free[m]) mshr_free_pop++;
       if (trk_arb_mshr_free[m] == busy[m]) view_ok = 1'b0;
-      if (busy[m] && rec[m].src == NB_SRC_CORE) core_use[rec[m].core] = 1'b1;
+      if (busy[m] && mshr_rec[m].of_core) core_use[rec_core[m]] = 1'b1;
     end
     for (int w = NB_MSHRS; w < NB_TRACKERS; w++) begin
       if (!busy[w]) begin
@@ -540,7 +617,7 @@ module nb_trackers_chk
 
   function automatic logic chained(nb_pipe_opcode_e first, nb_pipe_opcode_e second);
     for (int t = 0; t < NB_TRACKERS; t++) begin
-      if (busy[t] && succ_valid[t] && (rec[t].op == first) && (rec[succ[t]].op == second))
+      if (busy[t] && succ_valid[t] && (rec_op[t] == first) && (rec_op[succ[t]] == second))
         return 1'b1;
     end
     return 1'b0;
@@ -556,14 +633,27 @@ module nb_trackers_chk
   cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_ATOMIC, NB_OP_UPGRADE));
   cp_upgrade_ahead_of_atomic :
   cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_UPGRADE, NB_OP_ATOMIC));
+  // The table keeps no stash bit of its own, so we note it at allocation
+  nb_mshr_vec_t stash_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_q <= '0;
+    end else if (arb_trk_alloc_p0 && arb_trk_alloc_id_p0 < nb_trk_t'(NB_MSHRS)) begin
+      stash_q[arb_trk_alloc_id_p0[NB_MSHR_W-1:0]] <= arb_trk_alloc_rec_p0.stash;
+    end
+  end
+
   cp_stash_to_modified_line :
   cover property (@(posedge clk) disable iff (!rst_n)
     ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && ing_trk_snp_answer.dirty &&
-      (rec[ing_trk_snp_answer.trk].op == NB_OP_IO_WRITE) && rec[ing_trk_snp_answer.trk].stash);
+      (rec_op[ing_trk_snp_answer.trk] == NB_OP_IO_WRITE) &&
+      ing_trk_snp_answer.trk < nb_trk_t'(NB_MSHRS) &&
+      stash_q[ing_trk_snp_answer.trk[NB_MSHR_W-1:0]]);
   cp_snoop_answer_from_eviction_buffer :
   cover property (@(posedge clk) disable iff (!rst_n)
     ing_trk_snp_answer_valid && ing_trk_snp_answer.has_data && !ing_trk_snp_answer.final_shared &&
-      (rec[ing_trk_snp_answer.trk].op == NB_OP_READ_SHARED));
+      (rec_op[ing_trk_snp_answer.trk] == NB_OP_READ_SHARED));
   cp_four_trackers_wait_on_lines :
   cover property (@(posedge clk) disable iff (!rst_n) waiters() >= 4);
   cp_all_mshrs_taken :
