@@ -24,11 +24,11 @@ lint:
 test:
 	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/run_tests.sh
 
-# Every test again on builds with line, branch and cover-point counters.
-# The counters slow the simulation, so a test gets more time than in make test.
+# The data of make test, merged and reported. Tests run first only when no
+# data of this tree is there.
 coverage:
-	BUILD=$(BUILD) JOBS=$(JOBS) COVERAGE=1 TEST_TIMEOUT=1800 bash dv/run_tests.sh
-	python3 dv/coverage/report.py --build $(BUILD)/coverage --exclusions dv/coverage/exclusions.txt
+	@BUILD=$(BUILD) bash dv/run_tests.sh --data-current || $(MAKE) test
+	python3 dv/coverage/report.py --build $(BUILD)/test --exclusions dv/coverage/exclusions.txt
 
 elab:
 	mkdir -p $(BUILD)/elab

@@ -6,29 +6,43 @@ ROOT=$(cd "$(dirname "$0")/.." && pwd)
 cd "$ROOT"
 BUILD=${BUILD:-build}
 case $BUILD in /*) ;; *) BUILD=$ROOT/$BUILD ;; esac
-COVERAGE=${COVERAGE:-0}
-if [ "$COVERAGE" = 1 ]; then
-  BUILD=$BUILD/coverage
-else
-  BUILD=$BUILD/test
-fi
+BUILD=$BUILD/test
 JOBS=${JOBS:-$(nproc)}
 # Unit builds running at once; each compiles on -j 2
 BUILD_JOBS=${BUILD_JOBS:-$(( (JOBS + 1) / 2 ))}
-TEST_TIMEOUT=${TEST_TIMEOUT:-600}
+# The coverage counters slow every test down, so the limit is above a plain run
+TEST_TIMEOUT=${TEST_TIMEOUT:-1200}
 TOP_LIST=dv/tests/cases/top_tests.txt
 KNOWN=dv/tests/cases/known_issues.txt
 TIMES=dv/tests/cases/test_times.txt
-mkdir -p "$BUILD/logs" "$BUILD/results"
-rm -f "$BUILD"/results/* "$BUILD/logs/run_times.txt"
 
+# Every build carries the line, branch and cover-point counters, so one run
+# gives both the test results and the data of make coverage
 VFLAGS=(--cc --exe --main --timing --assert --timescale 1ns/1ps -Wno-fatal
-        --x-assign unique --x-initial unique)
-if [ "$COVERAGE" = 1 ]; then
-  VFLAGS+=(--coverage-line --coverage-user)
-  mkdir -p "$BUILD/data"
-  rm -f "$BUILD"/data/*
+        --x-assign unique --x-initial unique --coverage-line --coverage-user)
+
+# Digest of what a run depends on. make coverage reruns the tests when the
+# digest stored with the data is not that of the tree.
+sources_digest() {
+  {
+    verilator --version
+    echo "${VFLAGS[*]}"
+    find rtl dv -type f ! -path 'dv/mutants/*' ! -path 'dv/coverage/*' ! -path '*/__pycache__/*' -print0 |
+      sort -z | xargs -0 sha256sum
+  } | sha256sum | cut -d ' ' -f 1
+}
+
+if [ "${1:-}" = --data-current ]; then
+  if [ -e "$BUILD/data/sources.sha256" ] && [ "$(cat "$BUILD/data/sources.sha256")" = "$(sources_digest)" ]; then
+    exit 0
+  fi
+  echo "no coverage data of this tree in $BUILD/data"
+  exit 1
 fi
+
+mkdir -p "$BUILD/logs" "$BUILD/results" "$BUILD/data"
+rm -f "$BUILD"/results/* "$BUILD"/data/* "$BUILD/logs/run_times.txt"
+digest=$(sources_digest)
 
 # Build: one binary per unit testbench, one for the top level. Verilator
 # exits before the C++ compile rather than hold its memory (over 1 GB for
@@ -148,10 +162,8 @@ start_test() {  # index
     return
   fi
   while [ "$(jobs -rp | wc -l)" -ge "$JOBS" ]; do wait -n; done
-  coverage_file=()
-  [ "$COVERAGE" = 1 ] && coverage_file=("+verilator+coverage+file+$BUILD/data/$key.dat")
   # shellcheck disable=SC2086
-  run "$name" "$key" "${programs[$i]}" ${arguments[$i]} "${coverage_file[@]}" &
+  run "$name" "$key" "${programs[$i]}" ${arguments[$i]} "+verilator+coverage+file+$BUILD/data/$key.dat" &
 }
 put_off=()
 for i in "${order[@]}"; do
@@ -167,6 +179,9 @@ for i in "${put_off[@]}"; do
   start_test "$i"
 done
 wait
+
+# The data now belong to the tree as it was when the run started
+echo "$digest" > "$BUILD/data/sources.sha256"
 
 # Report
 passed=0

@@ -44,11 +44,12 @@ WORK = os.path.join(ROOT, "build", "mutants")
 RESULTS = os.path.join(WORK, "results.tsv")
 COLUMNS = ("id", "file", "line", "kind", "operator", "old", "new", "test", "result")
 
-# The top-level flags are those of dv/run_tests.sh, so that the objects of
-# make test fit. Verilator is left before the C++ compile, which frees its
-# memory (about 1.7 GB for tb_top) for the compilers.
+# The top-level flags are those of dv/run_tests.sh, coverage counters
+# included, so that the objects of make test fit. Verilator is left before
+# the C++ compile, which frees its memory (about 1.7 GB for tb_top) for the
+# compilers.
 VFLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--timescale", "1ns/1ps", "-Wno-fatal", "--x-assign",
-          "unique", "--x-initial", "unique"]
+          "unique", "--x-initial", "unique", "--coverage-line", "--coverage-user"]
 JOBS_FLAGS = ["-j", "2"]
 TOP_VFLAGS = ["-GLLC_SETS=256", "--output-groups", "0", "-CFLAGS", "-O0", "--top-module", "tb_top", "-f",
               "dv/tb/files.f"]
@@ -477,7 +478,9 @@ def run_test(binary, cwd, test, run_log):
     for _ in range(2):
         try:
             with open(run_log, "w", encoding="utf-8") as handle:
-                status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2"], cwd=cwd, stdout=handle,
+                # The coverage data of a mutant run are of no use
+                status = subprocess.run([binary, *plusargs, "+verilator+rand+reset+2",
+                                         "+verilator+coverage+file+/dev/null"], cwd=cwd, stdout=handle,
                                         stderr=subprocess.STDOUT, timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return "timeout", f"no result after {timeout} s"
