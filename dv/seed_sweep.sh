@@ -8,7 +8,9 @@ cd "$(dirname "$0")/.."
 FIRST_SEED=${FIRST_SEED:-1}
 LAST_SEED=${LAST_SEED:-20}
 SWEEP_JOBS=${SWEEP_JOBS:-2}
-SWEEP_TIMEOUT=${SWEEP_TIMEOUT:-3600}
+# A limit on CPU seconds, not wall time, because the sweep runs at the lowest
+# priority and can wait for hours on a busy machine
+SWEEP_CPU_LIMIT=${SWEEP_CPU_LIMIT:-3600}
 
 # Every test whose stimulus is drawn from its seed
 tests=("$@")
@@ -21,15 +23,17 @@ if [ ${#tests[@]} -eq 0 ]; then
 fi
 mkdir -p "$logs"
 
-# One run; its line in results.txt reads: test seed PASS|FAIL seconds [first error]
+# One run; its line in results.txt reads: test seed PASS|FAIL seconds [first error].
+# A run that passed before is not repeated.
 sweep_one() {
   local test=$1 seed=$2 extra log start status error
+  grep -qx "$test $seed PASS [0-9]*" "$logs/results.txt" 2>/dev/null && return
   extra=$(awk -v name="$test" '$1 == name { $1 = ""; $2 = ""; print; exit }' dv/tests/cases/top_tests.txt)
   log=$logs/${test}_$seed.log
   start=$SECONDS
   # shellcheck disable=SC2086
-  timeout "$SWEEP_TIMEOUT" nice -n 19 "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 $extra > "$log" 2>&1
+  (ulimit -t "$SWEEP_CPU_LIMIT" && exec nice -n 19 "$binary" +test="$test" +seed="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 $extra) > "$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -qx 'TEST PASSED' "$log" && ! grep -q 'TEST FAILED' "$log"; then
     echo "$test $seed PASS $((SECONDS - start))" >> "$logs/results.txt"
@@ -39,7 +43,7 @@ sweep_one() {
   fi
 }
 export -f sweep_one
-export binary logs SWEEP_TIMEOUT
+export binary logs SWEEP_CPU_LIMIT
 
 for seed in $(seq "$FIRST_SEED" "$LAST_SEED"); do
   for test in "${tests[@]}"; do
