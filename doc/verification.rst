@@ -101,7 +101,8 @@ The unit testbenches each have their own model of the unit's rules.
 ``make test`` builds everything and runs the unit testbenches and every line
 of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
 listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
-fail the run.
+fail the run. Every build carries Verilator's line, branch and cover-point
+counters, so the same run also writes the coverage data (see `Coverage`_).
 
 Test plan
 =========
@@ -436,12 +437,32 @@ Performance
 Coverage
 ========
 
-``make coverage`` runs every test again on builds with line, branch and
-user cover-point counters, merges the data and prints the figures of
-``rtl/`` with ``dv/coverage/report.py``. The target is 90% of lines and of
-branches, and every declared cover point hit. Lines excluded from the figures
-are listed with their reason in ``dv/coverage/exclusions.txt``. A cover point
-that is never hit stays declared and is written down below with its reason.
+``make test`` builds every testbench with ``--coverage-line`` and
+``--coverage-user``, and each passing test writes its counts to
+``<build>/test/data``. ``make coverage`` merges that data with
+``verilator_coverage`` and prints the figures of ``rtl/`` with
+``dv/coverage/report.py``. It runs ``make test`` first only when the data
+there was not written from the current sources, which it tells from a digest
+of ``rtl/``, ``dv/``, the Verilator version and the flags that ``make test``
+stores beside the data (the mutant and coverage scripts are left out of the
+digest). In CI it follows ``make test`` and only reports.
+
+The target is 90% of lines and of branches, and every declared cover point
+hit. Lines excluded from the figures are listed with their reason in
+``dv/coverage/exclusions.txt``. A cover point that is never hit stays
+declared and is written down below with its reason.
+
+The report fails when a passing test wrote no data, when a record of the data
+does not read, or when ``verilator_coverage`` fails. A test that failed stops
+before it writes its data, so it is left out of the figures and the report
+names it. A figure under its target is printed as UNMET and does not fail the
+target.
+
+The counters cost little. Against the run times of a plain build, a
+top-level test took between 0.84 and 1.44 times the CPU time, and all of
+them together about the same. The longest test (``top_scrub_errors``, about
+190 s of CPU) still took 604 s of wall time at ``JOBS=4`` on a loaded
+machine, so ``dv/run_tests.sh`` gives each test ``TEST_TIMEOUT`` = 1,200 s.
 
 Cover points
 ------------
@@ -636,6 +657,9 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - A reset while core reads are open
    * - ``cp_reset_with_axi_burst_half_done``
      - A reset between the two beats of a memory burst
+   * - ``cp_reset_with_axi_burst_half_done``
+     - Hit before the reset points were rewritten to ignore the power-on
+       reset, and not hit in that form. Not analysed further.
    * - ``cp_reset_with_memory_and_io_busy``
      - A reset with memory reads, memory writes, I/O reads and I/O writes
        all open
@@ -651,10 +675,13 @@ the requesting core, and "owner" is another core holding the line exclusively.
 Results
 -------
 
-``make coverage JOBS=3`` on the branch's own build gave the figures below.
-Every test passed except the two listed in ``known_issues.txt``
-(``top_fwd_stale_wbb`` and ``top_mem_write_chain_order``), which write no
-coverage data and are left out of the figures.
+The figures below come from ``make test JOBS=4`` followed by ``make coverage``
+on the RTL and tests of commit ``a677856``. Every test passed except the four
+listed in ``known_issues.txt`` (``top_fwd_stale_wbb``,
+``top_mem_write_chain_order``, ``top_walk_scrub_revisit`` and
+``top_random_mix`` on seed 6), which write no coverage data and are left out
+of the figures. The figures before the walk queue and the retirement change
+were 99.0% of lines, 97.5% of branches and 125 of 135 points.
 
 .. list-table::
    :header-rows: 1
@@ -665,19 +692,19 @@ coverage data and are left out of the figures.
      - Target
      - Status
    * - Lines of ``rtl/``
-     - 3,142 of 3,175 (99.0%)
+     - 3,195 of 3,236 (98.7%)
      - 90%
      - met
    * - Branches of ``rtl/``
-     - 1,139 of 1,168 (97.5%)
+     - 1,172 of 1,204 (97.3%)
      - 90%
      - met
    * - Cover points
-     - 125 of 135
+     - 124 of 135
      - all
      - unmet
 
-Ten points were never hit. They stay declared.
+Eleven points were never hit. They stay declared.
 
 .. list-table::
    :header-rows: 1
@@ -700,6 +727,9 @@ Ten points were never hit. They stay declared.
    * - ``cp_dynamic_shift_above_eight``
      - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, and no
        halving of any test came near that
+   * - ``cp_reset_with_axi_burst_half_done``
+     - Hit before the reset points were rewritten to ignore the power-on
+       reset, and not hit in that form. Not analysed further.
    * - ``cp_reset_with_memory_and_io_busy``
      - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
        its reset the port counts never showed memory reads, memory writes, I/O
@@ -711,9 +741,5 @@ Ten points were never hit. They stay declared.
      - No test held an I/O AR for two cycles with ``arready`` low. Not
        analysed further.
 
-This run used the halving test at 190 operations per core, where five cores
-halved. It was then raised to 300, where all sixteen halve. The reset points
-of this run were still sampled from flops that start random before the
-power-on reset, so their hits may come from the power-on reset and are not
-counted as evidence. They were then rewritten as ``(rst_n && ...) ##1
-!rst_n`` and have not been measured since.
+The reset points were sampled in their form ``(rst_n && ...) ##1 !rst_n``,
+so the power-on reset no longer hits them.

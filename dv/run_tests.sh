@@ -10,7 +10,9 @@ BUILD=$BUILD/test
 JOBS=${JOBS:-$(nproc)}
 # Unit builds running at once; each compiles on -j 2
 BUILD_JOBS=${BUILD_JOBS:-$(( (JOBS + 1) / 2 ))}
-# The coverage counters slow every test down, so the limit is above a plain run
+# The coverage counters cost a test up to about 40% more CPU time, and the
+# longest test (about 190 s of CPU) took 604 s of wall time at JOBS=4 on a
+# loaded machine, so the limit is twice that
 TEST_TIMEOUT=${TEST_TIMEOUT:-1200}
 TOP_LIST=dv/tests/cases/top_tests.txt
 KNOWN=dv/tests/cases/known_issues.txt

@@ -52,7 +52,7 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the slice at both sizes |
 | `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
-| `make coverage` | every test again on builds with Verilator line, branch and cover-point counters, then per-file line and branch coverage of `rtl/` against the 90% required (`dv/coverage/report.py`), outside CI |
+| `make coverage` | merges the line, branch and cover-point data that `make test` writes (its builds carry Verilator's counters) and prints per-file line and branch coverage of `rtl/` against the 90% required (`dv/coverage/report.py`); it runs `make test` first only when no data of the current sources is there; in CI after `make test` |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
 | `make mutants` | the 36 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit or top-level test, with the eqy proof of each row in `dv/mutants/proofs.tsv`; in CI after `make elab` |
 | `make formal` | the SymbiYosys proofs of doc/formal.rst, one solver at a time; CI runs it with `FORMAL_KNOWN=skip`, which leaves out and prints the proofs listed in `formal/known_issues.txt`; `make formal-faults` runs each proof against its planted fault, outside CI |
