@@ -193,3 +193,9 @@ task automatic wait_snoop_answer(input int trk, input longint after, input int l
     index = coh_find_answer(trk, after);
   end
 endtask
+
+// Offset of a race sweep in a given round: 0, -1, 1, -2, 2 and so on, so the
+// nominal alignment is tried first and a shifted window is still found
+function automatic int sweep_offset(int round);
+  return round % 2 == 1 ? -(round + 1) / 2 : round / 2;
+endfunction

@@ -1,14 +1,20 @@
 // A dead dirty WriteBack of B drains to memory with W held. Core 1 reads B
 // from that buffer and evicts it again with an EvictNotice, which waits in
 // B's chain. Core 14's read of A then takes B's SF way while the W release is
-// swept over a window of cycles, so that in some round the buffer retires,
-// and wakes the notice, just as the back-invalidation of B is inserted. The
-// notice must not pass before the back-invalidation has its answer.
+// swept against it, so that in some round the buffer retires, and wakes the
+// notice, just as the back-invalidation of B is inserted. The notice must not
+// pass before the back-invalidation has its answer.
+//
+// The window is a cycle or two wide: A must reach P3 after the buffer frees
+// B's way and before the woken notice empties B's entry. The sweep starts at
+// the alignment that meets it today and goes out to SPAN cycles either way,
+// and it stops at the first round that counts both events.
 
 task automatic top_repass_after_insert();
   int set;
   int region;
   int next_tag;
+  int span;
   int rounds;
   int races;
   int held;
@@ -18,8 +24,9 @@ task automatic top_repass_after_insert();
   wait_init();
   set = 70;
   region = 14;
-  rounds = 30;
-  void'($value$plusargs("rounds=%d", rounds));
+  span = 16;
+  void'($value$plusargs("span=%d", span));
+  rounds = 0;
   tb_check(!sample_set(llc_line(set, 0, region)), "test set must not be a sample set");
   u_mem.mem_set_read_latency(6, 10);
 
@@ -32,7 +39,7 @@ task automatic top_repass_after_insert();
   insertions = 0;
   rounds_hit = 0;
 
-  for (int delay = 0; delay < rounds; delay++) begin
+  for (int round = 0; round <= 2 * span && (races == 0 || insertions == 0); round++) begin
     nb_addr_t line_b;
     nb_addr_t line_a;
     nb_addr_t fillers[$];
@@ -49,8 +56,9 @@ task automatic top_repass_after_insert();
     bit forwarded;
     int offset;
 
-    line_b = llc_line(set, 2 * delay + 2, region);
-    stored = store_value(0, delay + 1, line_b);
+    rounds++;
+    line_b = llc_line(set, 2 * round + 2, region);
+    stored = store_value(0, round + 1, line_b);
     l2_store(0, line_b, stored);
 
     // The WriteBack's buffer cannot finish its W beats
@@ -96,8 +104,8 @@ task automatic top_repass_after_insert();
     // The W release and the read of A, offset cycles apart. The read that
     // forwarded keeps B's SF way until the buffer retires, so A takes B's way
     // only in rounds where the release comes early enough.
-    line_a = sf_line(sf_set_index(line_b), 1000 + delay, region + 1);
-    offset = delay - 10;
+    line_a = sf_line(sf_set_index(line_b), 1000 + round, region + 1);
+    offset = sweep_offset(round);
     fork
       begin
         if (offset > 0) wait_cycles(offset);
@@ -113,7 +121,7 @@ task automatic top_repass_after_insert();
     // Where B was back-invalidated, the notice passed only after the answer
     back_inval = coh_find(EV_BACK_INVAL, line_of(line_b), race_start);
     if (back_inval < 0) begin
-      $display("round %0d: offset %0d, A did not take B's SF way", delay, offset);
+      $display("round %0d: offset %0d, A did not take B's SF way", round, offset);
       l2_set_snoop_delay(1, 0, 0);
       l2_flush_all();
       wait_quiet();
@@ -130,7 +138,7 @@ task automatic top_repass_after_insert();
     if (coh_log[last_pass].cycle <= coh_log[answer].cycle)
       tb_fail($sformatf(
               "round %0d: the EvictNotice passed in cycle %0d while the back-invalidation of B waited for its answer (cycle %0d)",
-              delay,
+              round,
               coh_log[last_pass].cycle,
               coh_log[answer].cycle
               ));
@@ -139,7 +147,7 @@ task automatic top_repass_after_insert();
     races += coh_count_line(EV_REPASS_RACE, line_of(line_b), race_start);
     held += coh_count_line(EV_REPASS_HELD, line_of(line_b), race_start);
     insertions += coh_count_line(EV_INSERT_AHEAD, line_of(line_b), race_start);
-    $display("round %0d: offset %0d, notice %0d re-passes racing the insertion %0d, held %0d", delay,
+    $display("round %0d: offset %0d, notice %0d re-passes racing the insertion %0d, held %0d", round,
              offset, notice,
              coh_count_line(EV_REPASS_RACE, line_of(line_b), race_start),
              coh_count_line(EV_REPASS_HELD, line_of(line_b), race_start));
@@ -155,8 +163,9 @@ task automatic top_repass_after_insert();
   $display("re-passes racing an insertion of their line: %0d, held back: %0d, insertions ahead of the notice: %0d",
            races, held, insertions);
   $display("rounds in which A took B's SF way: %0d of %0d", rounds_hit, rounds);
-  tb_check(insertions > 0, "no back-invalidation was inserted ahead of the waiting notice");
-  tb_check(races > 0, "no re-pass met a fresh insertion in the sweep");
+  tb_check(insertions > 0, $sformatf(
+           "no back-invalidation was inserted ahead of the waiting notice at offsets -%0d to %0d", span, span));
+  tb_check(races > 0, $sformatf("no re-pass met a fresh insertion at offsets -%0d to %0d", span, span));
   scoreboard_memory_check();
 endtask
 

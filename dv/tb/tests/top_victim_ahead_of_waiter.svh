@@ -3,23 +3,33 @@
 // ReadUnique, so a read of A waits for a free way. With CompAck held, B's
 // ReadUnique cannot retire. An unrelated write-back then passes and retires,
 // which makes the read of A retry, and CompAck is let go a swept number of
-// cycles after that pass, so that in some round the read of A takes B's way
-// just as B's first waiter wakes. The back-invalidation of B must then be inserted ahead of the
-// waiter, which reads the newest B. Each round uses a new SF set.
+// cycles from that write-back, so that in some round the read of A takes B's
+// way just as B's first waiter wakes. The back-invalidation of B must then be
+// inserted ahead of the waiter, which reads the newest B. Each round uses a
+// new SF set.
+//
+// The sweep starts at the offset that meets the window today and goes out
+// SPAN cycles either way, and it stops at the first round that counts an
+// insertion.
 
 task automatic top_victim_ahead_of_waiter();
   int region;
+  int centre;
+  int span;
   int rounds;
   int insertions;
 
   wait_init();
   region = 20;
-  rounds = 16;
-  void'($value$plusargs("rounds=%d", rounds));
+  centre = 13;
+  void'($value$plusargs("centre=%d", centre));
+  span = 12;
+  void'($value$plusargs("span=%d", span));
+  rounds = 0;
   u_mem.mem_set_read_latency(6, 10);
   insertions = 0;
 
-  for (int round = 0; round < rounds; round++) begin
+  for (int round = 0; round <= 2 * span && insertions == 0; round++) begin
     nb_addr_t held[$];
     nb_addr_t line_a;
     nb_addr_t line_b;
@@ -30,11 +40,13 @@ task automatic top_victim_ahead_of_waiter();
     longint start;
     longint trigger;
     int set;
-    int delay;
+    int offset;
+    int lag;
     exchange_t unique_read;
 
+    rounds++;
     set = 120 + round;
-    delay = round % 16;
+    offset = centre + sweep_offset(round);
     for (int index = 0; index < NB_SF_WAYS; index++) held.push_back(sf_line(set, index + 1, region));
     line_b = held[0];
     line_a = sf_line(set, 60, region);
@@ -96,29 +108,41 @@ task automatic top_victim_ahead_of_waiter();
     end
     wait_cycles(20);
 
-    // An unrelated retirement makes A retry, and CompAck follows
+    // An unrelated retirement makes A retry, and CompAck is let go offset
+    // cycles after the eviction of Z is posted (before it when negative)
     trigger = cycle;
-    l2_evict(15, line_z);
+    fork
+      begin
+        if (offset < 0) wait_cycles(-offset);
+        l2_evict(15, line_z);
+      end
+      begin
+        if (offset > 0) wait_cycles(offset);
+        hold_channel(CH_ACK, 1'b0);
+      end
+    join
     for (int waited = 0; coh_find(EV_PASS, line_of(line_z), trigger) < 0; waited++) begin
       @(posedge clk);
       if (waited > 500) tb_fail("the WriteBack of Z never passed");
     end
-    wait_cycles(delay);
-    hold_channel(CH_ACK, 1'b0);
+    lag = int'(coh_log[coh_find(EV_PASS, line_of(line_z), trigger)].cycle - trigger);
     wait fork;
     wait_quiet();
     for (int core = 1; core <= 6; core++) l2_set_snoop_delay(core, 0, 0);
 
     insertions += coh_count_line(EV_INSERT_AHEAD, line_of(line_b), start);
-    $display("round %0d: delay %0d, back-invalidations of B %0d, inserted ahead of a waiter %0d",
-             round, delay, coh_count_line(EV_BACK_INVAL, line_of(line_b), start),
+    $display("round %0d: offset %0d, Z passed at %0d, back-invalidations of B %0d, inserted ahead of a waiter %0d",
+             round, offset, lag, coh_count_line(EV_BACK_INVAL, line_of(line_b), start),
              coh_count_line(EV_INSERT_AHEAD, line_of(line_b), start));
     l2_flush_all();
     wait_quiet();
   end
 
   coh_print_counts("top_victim_ahead_of_waiter");
-  tb_check(insertions > 0, "no back-invalidation of B was ever inserted ahead of a woken waiter");
+  $display("rounds run: %0d", rounds);
+  tb_check(insertions > 0, $sformatf(
+           "no back-invalidation of B was inserted ahead of a woken waiter at offsets %0d to %0d",
+           centre - span, centre + span));
   scoreboard_memory_check();
 endtask
 
