@@ -13,7 +13,9 @@ instead, and rows whose test is a known issue are held out.
 
 The top-level build of make test serves as the tb_top baseline when its
 flags and the hashes of its sources match this tree, and its objects are
-taken for every generated file a mutant leaves unchanged.
+taken for every generated file a mutant leaves unchanged. Its flags include
+the coverage counters, so every build here carries them too, and a run
+writes its coverage data to /dev/null.
 
     dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top] [--record]
                       [--test-build build/test/top]
