@@ -446,6 +446,92 @@ Performance
      - The AXI R channel is busy at least 85% of the cycles against a
        60-cycle memory
 
+Seed sweep
+==========
+
+``make test`` runs each random test on the seeds of its lines in
+``top_tests.txt`` only. Before a release, every top-level test whose requests
+are drawn from its seed must also pass seeds 1 to 20. The seed sets the
+addresses, operations and order of those requests, and in every test it also
+sets the memory model's latencies and the L2 models' delays.
+``dv/seed_sweep.sh`` runs the sweep on a given ``Vtb_top`` built with the
+flags of ``make test``:
+
+.. code-block:: sh
+
+   dv/seed_sweep.sh <build>/Vtb_top <log folder>
+
+It runs two tests at a time at the lowest priority, with the plusargs of each
+test's first line in ``top_tests.txt``, and stops a run after an hour of CPU
+time. Each run leaves its log in the folder and one line in
+``results.txt`` there. A run that passed before is skipped, so an interrupted
+sweep can be started again. The tests swept are ``top_random_16core``,
+``top_random_hot``, ``top_reset_under_traffic``, ``top_amo_random``,
+``top_io_random``, ``top_policy_hits``, ``top_learn_halving_random``,
+``top_random_mix``, ``top_hit_bandwidth``, ``top_policy_exact``,
+``top_policy_verdict_128``, ``top_reset_points``, ``top_flush_traffic``,
+``top_uc4_partitions_stash``, ``top_r9_partition_change``,
+``top_r7_final_flush``, ``top_flush_under_traffic``,
+``top_reclaim_mask_change``, ``top_maint_share``,
+``top_uc5_error_injection`` and ``top_io_cap``. Note that
+``top_policy_hits`` draws its traffic from fixed streams, so only its memory
+and L2 timing follow the seed.
+
+Last sweep
+----------
+
+The last sweep ran on a plain ``tb_top`` (no coverage counters) of commit
+``a677856``. It had not finished when these results were written down. The
+eight tests below had reached seed 12 or 13, and the other thirteen tests of
+the list had not started, so the release condition is not yet shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Seeds passed
+     - Seeds failed
+     - Failure
+   * - ``top_random_16core``
+     - 1 to 13
+     - none
+     -
+   * - ``top_random_hot``
+     - 1 to 12
+     - none
+     -
+   * - ``top_reset_under_traffic``
+     - 1 to 13
+     - none
+     -
+   * - ``top_amo_random``
+     - 1 to 13
+     - none
+     -
+   * - ``top_io_random``
+     - 1 to 12
+     - none
+     -
+   * - ``top_policy_hits``
+     - 1 to 12
+     - none
+     -
+   * - ``top_learn_halving_random``
+     - 1 to 12
+     - none
+     -
+   * - ``top_random_mix``
+     - none
+     - 1 to 12
+     - known failure, same reason on every seed ("no MIX_RANGE_CLEAN in the mixed run")
+
+``top_random_mix`` fails its own event count on every seed, as listed in
+``known_issues.txt``, because no range clean runs before the cores finish.
+No other line of its logs reports an error, but the failed count also skips
+the end-of-test flush comparison. No failure outside the known issues was
+seen, so no seed was added to ``top_tests.txt``.
+
 Coverage
 ========
 
