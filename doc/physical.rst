@@ -500,7 +500,8 @@ which are the packages it imports and the files of its instances.
    make -C syn unit UNIT=nb_tag_pipe UNIT_FILES="rtl/nb_pkg.sv rtl/nb_io_pkg.sv \
         rtl/nb_ecc_pkg.sv rtl/nb_ram_sp.sv rtl/nb_tag_pkg.sv rtl/nb_maint_pkg.sv \
         rtl/nb_entry_ecc.sv rtl/nb_srrip.sv rtl/nb_sf_victim.sv \
-        rtl/nb_tag_lookup.sv rtl/nb_part.sv rtl/nb_decide.sv rtl/nb_tag_pipe.sv"
+        rtl/nb_tag_lookup.sv rtl/nb_part.sv rtl/nb_decide_special.sv \
+        rtl/nb_decide.sv rtl/nb_tag_pipe.sv"
    make -C syn unit UNIT=nb_issue_arb UNIT_FILES="rtl/nb_pkg.sv \
         rtl/nb_io_pkg.sv rtl/nb_maint_pkg.sv rtl/nb_issue_arb.sv"
    make -C syn unit UNIT=nb_trackers UNIT_FILES="rtl/nb_pkg.sv \

@@ -6,7 +6,7 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang nb_pkg.sv nb_io_pkg.sv nb_maint_pkg.sv nb_tag_pkg.sv nb_srrip.sv nb_sf_victim.sv nb_tag_lookup.sv nb_decide.sv nb_sf_holder_formal.sv --top nb_sf_holder_formal
+read_slang nb_pkg.sv nb_io_pkg.sv nb_maint_pkg.sv nb_tag_pkg.sv nb_srrip.sv nb_sf_victim.sv nb_tag_lookup.sv nb_decide_special.sv nb_decide.sv nb_sf_holder_formal.sv --top nb_sf_holder_formal
 prep -top nb_sf_holder_formal
 
 [files]
@@ -17,5 +17,6 @@ prep -top nb_sf_holder_formal
 ../rtl/nb_srrip.sv
 ../rtl/nb_sf_victim.sv
 ../rtl/nb_tag_lookup.sv
+../rtl/nb_decide_special.sv
 ../rtl/nb_decide.sv
 nb_sf_holder_formal.sv

@@ -5,7 +5,8 @@
 // victim or a back-invalidation is left behind, the record and plan that turn
 // the spare WBB into a live tracker. It also builds the new row images for
 // P5, the bank operations, the unused credits, error counts and the learning
-// event. A pass that must wait (every candidate way busy) changes no row.
+// event. A pass that must wait (every candidate way busy) changes no row. The
+// rows of maintenance, scrub, atomic and I/O passes are in nb_decide_special.
 
 module nb_decide
   import nb_pkg::*;
@@ -125,7 +126,7 @@ module nb_decide
   assign is_cleanup  = (op.op == NB_OP_CLEANUP);
   assign has_tracker = (op.op != NB_OP_SCRUB) && (op.op != NB_OP_MAINT_SETWAY);
 
-  // Flush rule, assigned with the maintenance rows below
+  // Flush rule
   logic flush_wb;
   logic maint_like;
 
@@ -217,160 +218,26 @@ module nb_decide
                           look.llc_vic_invalid;
   assign data_to_mem = is_data && !data_in_place && !data_alloc;
 
-  // ---------------------------------------------------------------------------
-  // Maintenance, scrub and flush rows
-  // ---------------------------------------------------------------------------
-
-  // Set/way passes act on one way of the LLC row and own no tracker. A dirty
-  // line leaves through the spare WBB exactly like a dirty victim.
-  logic          is_setway;
-  logic          is_scrub;
-  nb_llc_way_t   sw_way;
-  nb_llc_entry_t sw_entry;
-  logic          sw_busy;
-  logic          sw_take;
-  logic          sw_inval;
-  logic          sw_victim;
-  logic          sw_wait;
-  logic          sw_clear_marks;
-
-  assign is_setway = (op.op == NB_OP_MAINT_SETWAY);
-  assign is_scrub  = (op.op == NB_OP_SCRUB);
-  assign sw_way    = op.setway_way;
-  assign sw_entry  = llc_row[sw_way];
-  assign sw_busy   = llc_busy[sw_way];
-
-  always_comb begin
-    sw_take  = 1'b0;
-    sw_inval = 1'b0;
-    unique case (op.maint_kind)
-      NB_MAINT_CLEAN: sw_take = is_setway && sw_entry.valid;
-      NB_MAINT_CLEAN_INVAL, NB_MAINT_FLUSH_LLC: begin
-        sw_take  = is_setway && sw_entry.valid;
-        sw_inval = 1'b1;
-      end
-      NB_MAINT_RECLAIM: begin
-        sw_take  = is_setway && reclaim_evict;
-        sw_inval = 1'b1;
-      end
-      default: ;
-    endcase
-  end
-
-  assign sw_victim = sw_take && !sw_busy && sw_entry.dirty;
-  assign sw_wait   = sw_victim && !op.spare_valid;
-  assign sw_clear_marks = is_setway && ((op.maint_kind == NB_MAINT_FLUSH_LLC) ||
-                                        (op.maint_kind == NB_MAINT_SF_PROBE) ||
-                                        (op.maint_kind == NB_MAINT_DAMAGE_CLEAR));
-
-  // Line passes are coherent. The record's core is not a holder, so the whole
-  // presence vector is snooped.
-  logic          is_ml;
-  logic          is_ml_data;
-  logic          ml_inval;
-  logic          ml_owner;
-  logic          ml_llc_dirty;
-  nb_core_mask_t ml_holders;
-
-  assign is_ml        = (op.op == NB_OP_MAINT_LINE);
-  assign is_ml_data   = (op.op == NB_OP_DATA_WRITE) && (rec.op == NB_OP_MAINT_LINE);
-  assign ml_inval     = rec.maint_inval;
-  assign ml_holders   = look.sf_hit ? sf_row[look.sf_way].presence : '0;
-  assign ml_owner     = look.sf_hit && sf_row[look.sf_way].excl;
-  assign ml_llc_dirty = is_ml && look.llc_hit && hit_entry.dirty && !ml_owner;
-
-  // Scrub of a valid way that no operation owns
-  logic scrub_go;
-
-  assign scrub_go = is_scrub && sw_entry.valid && !sw_busy;
-
   // While a flush runs a dirty WriteBack goes to memory and takes the LLC
   // copy with it
   assign flush_wb   = flush_active && is_wb && ev_apply && rec.dirty;
   assign maint_like = rec.maint || flush_active;
 
-  // Feedback to the engine
-  always_comb begin
-    maint_result       = '0;
-    maint_result.scrub = is_scrub;
-    maint_result.kind  = op.maint_kind;
-    maint_result.busy  = is_scrub ? (sw_entry.valid && sw_busy) : ((sw_take && sw_busy) || sw_wait);
-    maint_result.index = sf_set;
-    maint_result.way   = sw_way;
-    for (int way = 0; way < NB_SF_WAYS; way++) begin
-      maint_result.sf_valid[way] = sf_row[way].valid;
-      maint_result.sf_busy[way]  = sf_busy[way];
-      maint_result.sf_line[way]  = {sf_row[way].tag, op.line[NB_SF_TAG_LSB-1:0]};
-    end
-  end
-
-  assign maint_valid = valid && (is_setway || is_scrub);
-  // Atomics and I/O line operations. A first pass invalidates every holder
-  // (an I/O read only asks an owner to share) and gathers the old line; the
-  // data pass after the modify step places the new line.
-  // ---------------------------------------------------------------------------
-
-  logic is_amo;
-  logic is_io_write;
-  logic is_io_read;
-  logic amo_reserved;
-  logic amo_error;
+  // Maintenance, scrub, atomic and I/O rows, decided in nb_decide_special
   logic is_rmw;
-  logic sf_excl;
-  logic rmw_full;
-  logic rmw_keep_owner;
-  logic rmw_gather;
-  logic rmw_poison;
-  logic io_read_owner;
-  logic io_read_poison;
-
-  assign is_amo         = (op.op == NB_OP_ATOMIC);
-  assign is_io_write    = (op.op == NB_OP_IO_WRITE);
-  assign is_io_read     = (op.op == NB_OP_IO_READ);
-  assign amo_reserved   = is_amo && nb_amo_reserved(rec.amo_op);
-  assign amo_error      = is_amo && (amo_reserved || nb_amo_misaligned(rec.amo_dword, rec.offset));
-  assign is_rmw         = (is_amo && !amo_error) || is_io_write;
-  assign sf_excl        = look.sf_hit && sf_row[look.sf_way].excl;
-  assign rmw_full       = is_io_write && nb_io_txn_full(rec.txn);
-  assign rmw_keep_owner = is_rmw && sf_excl && !rmw_full;
-  assign rmw_gather     = is_rmw && !sf_excl && !rmw_full;
-  assign rmw_poison     = rmw_gather &&
-                          ((llc_damaged && !look.llc_hit) || (sf_damaged && !look.sf_hit));
-  assign io_read_owner  = is_io_read && sf_excl;
-  assign io_read_poison = is_io_read && !sf_excl &&
-                          ((llc_damaged && !look.llc_hit) || (sf_damaged && !look.sf_hit));
-
-  // Data pass: update in place, allocate (atomics and stashes), or memory
+  logic is_io_read;
   logic rmw_data;
   logic rmw_stash;
-  logic rmw_may_alloc;
   logic rmw_in_place;
   logic rmw_alloc;
-  logic rmw_wait;
-  logic rmw_to_mem;
   logic rmw_victim_out;
-  logic rmw_victim_wait;
-
-  assign rmw_data        = (op.op == NB_OP_DATA_WRITE) &&
-                           ((rec.op == NB_OP_ATOMIC) || (rec.op == NB_OP_IO_WRITE));
-  assign rmw_stash       = (rec.op == NB_OP_IO_WRITE) && rec.stash;
-  assign rmw_may_alloc   = (rec.op == NB_OP_ATOMIC) || rmw_stash;
-  // While a flush runs the result goes to memory and an LLC copy is dropped
-  assign rmw_in_place    = rmw_data && look.llc_hit && !flush_active;
-  assign rmw_alloc       = rmw_data && !look.llc_hit && rmw_may_alloc && look.llc_vic_found &&
-                           !flush_active;
-  assign rmw_wait        = rmw_data && !look.llc_hit && rmw_may_alloc && !look.llc_vic_found &&
-                           !flush_active &&
-                           look.llc_vic_wait;
-  assign rmw_to_mem      = rmw_data && !rmw_in_place && !rmw_alloc && !rmw_wait;
-  assign rmw_victim_out  = rmw_alloc && !look.llc_vic_invalid && vic_entry.dirty;
-  assign rmw_victim_wait = rmw_victim_out && !op.spare_valid;
+  logic sw_victim;
+  logic special_wait;
 
   logic repass;
   logic act;
 
-  assign repass = read_wait || wb_wait || victim_wait || sw_wait || rmw_wait ||
-                  rmw_victim_wait;
+  assign repass = read_wait || wb_wait || victim_wait || special_wait;
   assign act    = valid && !repass;
 
   // ---------------------------------------------------------------------------
@@ -378,7 +245,9 @@ module nb_decide
   // ---------------------------------------------------------------------------
 
   nb_llc_entry_t new_line;
+  nb_llc_row_t   llc_main;
   nb_sf_entry_t  sf_entry;
+  nb_sf_row_t    sf_main;
   nb_sf_ways_t   nru_after;
 
   always_comb begin
@@ -405,63 +274,44 @@ module nb_decide
 
   // LLC
   always_comb begin
-    llc_next = llc_row;
+    llc_main = llc_row;
     if (act) begin
       if (look.llc_hit) begin
         if (is_rs && owner) begin
-          llc_next[look.llc_way] = '0;
+          llc_main[look.llc_way] = '0;
         end
         if (llc_source) begin
-          llc_next[look.llc_way].rrpv = '0;
-          llc_next[look.llc_way].cls  = NB_CLASS_C4;
-          if (grant_dirty) llc_next[look.llc_way].dirty = 1'b0;
+          llc_main[look.llc_way].rrpv = '0;
+          llc_main[look.llc_way].cls  = NB_CLASS_C4;
+          if (grant_dirty) llc_main[look.llc_way].dirty = 1'b0;
         end
         if (upg_grant) begin
-          llc_next[look.llc_way].dirty = 1'b0;
+          llc_main[look.llc_way].dirty = 1'b0;
         end
         if (wb_hit) begin
-          llc_next[look.llc_way].dirty = hit_entry.dirty || rec.dirty;
-          llc_next[look.llc_way].cls   = rec.cls;
-          if (dead) llc_next[look.llc_way].rrpv = RrpvDead;
+          llc_main[look.llc_way].dirty = hit_entry.dirty || rec.dirty;
+          llc_main[look.llc_way].cls   = rec.cls;
+          if (dead) llc_main[look.llc_way].rrpv = RrpvDead;
         end
         if (is_en && ev_apply && dead) begin
-          llc_next[look.llc_way].rrpv = RrpvDead;
+          llc_main[look.llc_way].rrpv = RrpvDead;
         end
         if (data_in_place) begin
-          llc_next[look.llc_way].dirty = 1'b1;
+          llc_main[look.llc_way].dirty = 1'b1;
         end
         if (data_drop_copy) begin
-          llc_next[look.llc_way] = '0;
-        end
-        if (io_read_owner) begin
-          llc_next[look.llc_way] = '0;
-        end
-        if (rmw_in_place) begin
-          llc_next[look.llc_way].dirty = 1'b1;
-          if (rmw_stash) begin
-            llc_next[look.llc_way].cls  = NB_CLASS_C4;
-            llc_next[look.llc_way].rrpv = '0;
-          end
+          llc_main[look.llc_way] = '0;
         end
       end
       if (wb_alloc || data_alloc || rmw_alloc) begin
         for (int way = 0; way < NB_LLC_WAYS; way++) begin
-          llc_next[way].rrpv = look.llc_aged_rrpv[way];
+          llc_main[way].rrpv = look.llc_aged_rrpv[way];
         end
-        llc_next[look.llc_vic_way] = new_line;
+        llc_main[look.llc_vic_way] = new_line;
       end
 
-      // Maintenance rows
-      if (sw_take && !sw_busy) begin
-        if (sw_inval) llc_next[sw_way] = '0;
-        else llc_next[sw_way].dirty = 1'b0;
-      end
-      if (look.llc_hit && (flush_wb || is_ml_data || (is_ml && ml_inval) ||
-                           (rmw_data && flush_active))) begin
-        llc_next[look.llc_way] = '0;
-      end
-      if (ml_llc_dirty && !ml_inval) begin
-        llc_next[look.llc_way].dirty = 1'b0;
+      if (look.llc_hit && flush_wb) begin
+        llc_main[look.llc_way] = '0;
       end
     end
   end
@@ -495,47 +345,87 @@ module nb_decide
   end
 
   always_comb begin
-    sf_next   = sf_row;
+    sf_main   = sf_row;
     nru_after = '0;
     if (act) begin
       if (is_read) begin
-        sf_next[sf_take_way] = sf_entry;
+        sf_main[sf_take_way] = sf_entry;
         for (int way = 0; way < NB_SF_WAYS; way++) begin
-          nru_after[way] = sf_next[way].nru;
+          nru_after[way] = sf_main[way].nru;
         end
         // Setting the last clear bit clears every other one instead
         if (nru_after == '1) begin
           for (int way = 0; way < NB_SF_WAYS; way++) begin
-            if (nb_sf_way_t'(way) != sf_take_way) sf_next[way].nru = 1'b0;
+            if (nb_sf_way_t'(way) != sf_take_way) sf_main[way].nru = 1'b0;
           end
         end
       end else if ((ev_apply || is_cleanup) && look.sf_hit) begin
-        sf_next[look.sf_way] = sf_entry;
-      end else if (is_rmw && look.sf_hit) begin
-        sf_next[look.sf_way] = '0;
-      end else if (io_read_owner) begin
-        sf_next[look.sf_way].excl = 1'b0;
-      end
-
-      // A clean leaves the holders and drops exclusivity, a clean-invalidate
-      // frees the entry while its snoops are still out
-      if (is_ml && look.sf_hit) begin
-        if (ml_inval) sf_next[look.sf_way] = '0;
-        else sf_next[look.sf_way].excl = 1'b0;
+        sf_main[look.sf_way] = sf_entry;
       end
     end
   end
 
-  // Flush walks and the damaged-mark clear rewrite the marks of the rows they
-  // visit, keeping only damage found by the visit itself
+  // Bank operation base
+  nb_bank_req_t req_base;
+
   always_comb begin
-    llc_mark_next = llc_damaged;
-    sf_mark_next  = sf_damaged;
-    if (act && sw_clear_marks) begin
-      if (op.maint_kind != NB_MAINT_SF_PROBE) llc_mark_next = (llc_ue != '0);
-      if (op.maint_kind != NB_MAINT_FLUSH_LLC) sf_mark_next = (sf_ue != '0);
-    end
+    req_base      = '0;
+    req_base.bank = bank;
+    req_base.row  = llc_row_index;
+    req_base.tag  = llc_tag;
+    req_base.trk  = op.trk;
   end
+
+  logic         special_plan_valid;
+  nb_trk_plan_t special_plan;
+  nb_trk_rec_t  setway_rec;
+  nb_trk_plan_t setway_plan;
+  logic         special_bank_valid;
+  nb_bank_req_t special_bank_req;
+
+  nb_decide_special u_special (
+    .valid         (valid),
+    .act           (act),
+    .op            (op),
+    .rec           (rec),
+    .look          (look),
+    .llc_row       (llc_row),
+    .sf_row        (sf_row),
+    .sf_set        (sf_set),
+    .llc_damaged   (llc_damaged),
+    .sf_damaged    (sf_damaged),
+    .llc_ue        (llc_ue),
+    .sf_ue         (sf_ue),
+    .flush_active  (flush_active),
+    .llc_busy      (llc_busy),
+    .sf_busy       (sf_busy),
+    .reclaim_evict (reclaim_evict),
+    .is_rmw        (is_rmw),
+    .is_io_read    (is_io_read),
+    .rmw_data      (rmw_data),
+    .rmw_stash     (rmw_stash),
+    .rmw_in_place  (rmw_in_place),
+    .rmw_alloc     (rmw_alloc),
+    .rmw_victim_out(rmw_victim_out),
+    .sw_victim     (sw_victim),
+    .special_wait  (special_wait),
+    .plan_valid    (special_plan_valid),
+    .plan          (special_plan),
+    .setway_rec    (setway_rec),
+    .setway_plan   (setway_plan),
+    .req_base      (req_base),
+    .bank_valid    (special_bank_valid),
+    .bank_req      (special_bank_req),
+    .llc_main      (llc_main),
+    .sf_main       (sf_main),
+    .llc_next      (llc_next),
+    .sf_next       (sf_next),
+    .llc_mark_next (llc_mark_next),
+    .sf_mark_next  (sf_mark_next),
+    .maint_valid   (maint_valid),
+    .maint_result  (maint_result)
+  );
+
   assign pointer_move = act && back_inval;
   assign pointer_next  = (look.sf_vic_way == nb_sf_way_t'(NB_SF_WAYS - 1)) ? '0 :
                          look.sf_vic_way + 1'b1;
@@ -613,43 +503,8 @@ module nb_decide
     end else if (is_data) begin
       upd_plan.bank_write = data_in_place || data_alloc;
       upd_plan.mem_write  = data_to_mem;
-    end else if (is_ml) begin
-      upd_plan.snoop_targets      = (ml_inval || ml_owner) ? ml_holders : '0;
-      upd_plan.snoop_op           = ml_inval ? NB_SNP_INVALIDATE : NB_SNP_SHARED;
-      upd_plan.snoop_owner        = ml_owner;
-      upd_plan.bank_read          = ml_llc_dirty;
-      upd_plan.mem_write          = ml_llc_dirty;
-      upd_plan.mem_write_if_dirty = ml_owner && ml_inval;
-      upd_plan.data_pass_if_dirty = ml_owner && !ml_inval;
-    end else if (is_ml_data) begin
-      upd_plan.mem_write = 1'b1;
-    end else if (amo_error) begin
-      upd_plan.send_rsp     = 1'b1;
-      upd_plan.rsp_op       = NB_RSP_ERROR;
-      upd_plan.log_protocol = amo_reserved;
-    end else if (is_rmw) begin
-      upd_plan.snoop_targets = look.presence;
-      upd_plan.snoop_op      = NB_SNP_INVALIDATE;
-      upd_plan.snoop_owner   = rmw_keep_owner;
-      upd_plan.bank_read     = rmw_gather && look.llc_hit;
-      upd_plan.mem_read      = rmw_gather && !look.llc_hit;
-      upd_plan.force_poison  = rmw_poison;
-      upd_plan.modify        = 1'b1;
-      upd_plan.data_pass     = 1'b1;
-      upd_plan.send_dat      = is_amo;
-      upd_plan.grant         = NB_MESI_I;
-    end else if (is_io_read) begin
-      upd_plan.snoop_targets      = io_read_owner ? look.presence : '0;
-      upd_plan.snoop_op           = NB_SNP_SHARED;
-      upd_plan.snoop_owner        = io_read_owner;
-      upd_plan.mem_write_if_dirty = io_read_owner;
-      upd_plan.bank_read          = !io_read_owner && look.llc_hit;
-      upd_plan.mem_read           = !io_read_owner && !look.llc_hit;
-      upd_plan.force_poison       = io_read_poison;
-      upd_plan.io_read            = 1'b1;
-    end else if (rmw_data) begin
-      upd_plan.bank_write = rmw_in_place || rmw_alloc;
-      upd_plan.mem_write  = rmw_to_mem;
+    end else if (special_plan_valid) begin
+      upd_plan = special_plan;
     end
     upd_plan.own_llc = own_llc;
     upd_plan.llc_set = own_llc ? llc_set : '0;
@@ -683,14 +538,8 @@ module nb_decide
       alloc_plan.llc_set            = look.sf_vic_llc_hit ? llc_set : '0;
       alloc_plan.llc_way            = look.sf_vic_llc_hit ? look.sf_vic_llc_way : '0;
     end else if (sw_victim) begin
-      alloc_rec.op         = NB_OP_WRITE_BACK;
-      alloc_rec.line       = {sw_entry.tag, op.line[NB_LLC_TAG_LSB-1:0]};
-      alloc_rec.part       = sw_entry.part;
-      alloc_rec.cls        = sw_entry.cls;
-      alloc_rec.dirty      = 1'b1;
-      alloc_rec.maint      = 1'b1;
-      alloc_plan.bank_read = 1'b1;
-      alloc_plan.mem_write = 1'b1;
+      alloc_rec  = setway_rec;
+      alloc_plan = setway_plan;
     end else begin
       alloc_rec.op    = NB_OP_WRITE_BACK;
       alloc_rec.line  = {vic_entry.tag, op.line[NB_LLC_TAG_LSB-1:0]};
@@ -706,7 +555,6 @@ module nb_decide
   // Bank operations and credits
   // ---------------------------------------------------------------------------
 
-  nb_bank_req_t req_base;
   logic         llc_read_buf;
   logic         in_place_write;
   logic         alloc_write;
@@ -714,14 +562,6 @@ module nb_decide
   assign llc_read_buf   = act && (is_read || is_rmw || is_io_read) && upd_plan.bank_read;
   assign in_place_write = act && (wb_hit || data_in_place || rmw_in_place);
   assign alloc_write    = act && (wb_alloc || data_alloc || rmw_alloc);
-
-  always_comb begin
-    req_base      = '0;
-    req_base.bank = bank;
-    req_base.row  = llc_row_index;
-    req_base.tag  = llc_tag;
-    req_base.trk  = op.trk;
-  end
 
   always_comb begin
     bank_valid[0] = 1'b0;
@@ -759,21 +599,9 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_WRITE_BUF;
       bank_req[0].way = look.llc_vic_way;
-    end else if (act && sw_victim) begin
-      bank_valid[0]   = 1'b1;
-      bank_req[0].op  = NB_BANK_READ_BUF;
-      bank_req[0].way = sw_way;
-      bank_req[0].tag = sw_entry.tag;
-      bank_req[0].trk = op.spare_wbb;
-    end else if (act && ml_llc_dirty) begin
-      bank_valid[0]   = 1'b1;
-      bank_req[0].op  = NB_BANK_READ_BUF;
-      bank_req[0].way = look.llc_way;
-    end else if (act && scrub_go) begin
-      bank_valid[0]   = 1'b1;
-      bank_req[0].op  = NB_BANK_SCRUB;
-      bank_req[0].way = sw_way;
-      bank_req[0].tag = sw_entry.tag;
+    end else if (special_bank_valid) begin
+      bank_valid[0] = 1'b1;
+      bank_req[0]   = special_bank_req;
     end
   end
 

@@ -27,6 +27,7 @@ rtl/nb_srrip.sv
 rtl/nb_sf_victim.sv
 rtl/nb_tag_lookup.sv
 rtl/nb_part.sv
+rtl/nb_decide_special.sv
 rtl/nb_decide.sv
 rtl/nb_tag_pipe.sv
 rtl/nb_trk_pkg.sv
