@@ -15,7 +15,5 @@ lint_off -rule UNUSEDSIGNAL -file "*/nb_tag_pipe.sv" -match "*p3_target*"
 lint_off -rule UNUSEDSIGNAL -file "*/nb_tag_lookup.sv" -match "*own_invalid*"
 // P4 merges the at-limit victim into the look before the decision table sees it.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_decide.sv" -match "*look*"
-// The I/O MSHR cap is read by the I/O unit, which is not built on this branch.
-lint_off -rule UNUSEDSIGNAL -file "*/nb_llc_slice.sv" -match "*reg_io_cap*"
 // The scrubber reads only the busy bit and the set and way of its own reports.
 lint_off -rule UNUSEDSIGNAL -file "*/nb_scrub.sv" -match "*pipe_scrub_p5*"
