@@ -656,6 +656,152 @@ cells go, not a sign-off.
 No unit infers a latch, and no unit but the ingress of the older runs infers
 a memory over 4,096 bits.
 
+Stores held in flops
+--------------------
+
+The flow refuses to infer a memory over 4,096 bits, and ``nb_ram_sp`` and
+``nb_ram_1r1w`` keep an array of up to 4,096 bits in flops themselves. We
+therefore move an array behind a wrapper only when it is larger than that and
+one RAM port can serve its readers in a cycle they already have. Pipeline and
+fan-out registers that timing needs stay in flops. The table below applies
+this rule to the largest flop holders of the 256 KiB slice. None of them
+qualifies, so the RTL of these units was not changed. Widths are counted from
+the RTL and its packed types.
+
+.. list-table:: Flop holders and why they stay in flops
+   :header-rows: 1
+
+   * - Unit
+     - Store
+     - Bits
+     - Reason
+   * - ``u_modify``
+     - old value and poison of each MSHR's atomic (``u_old_ram``)
+     - 48 x 65 = 3,120
+     - Already behind ``nb_ram_1r1w``, which keeps it in flops because it is
+       under 4,096 bits. It takes 16,778 of the unit's 45,253 cells.
+   * - ``u_egress``
+     - hit FIFO of each bank (``g_bank[b].u_hit_fifo``)
+     - 6 x 279 = 1,674 per bank
+     - Under 4,096 bits. All four banks can push in one cycle, so the four
+       FIFOs cannot share one RAM. The head also goes straight into the DAT
+       output register in the cycle the bank wins, and a registered RAM read
+       would add a cycle to every hit beat that waits.
+   * - ``u_egress``
+     - tracker beat FIFO (``u_trk_fifo``) and the DAT output register
+     - 4 x 279 = 1,116, and 279
+     - Under 4,096 bits. The output register is the channel's register.
+   * - ``u_data_array``
+     - operation queue of each bank (``u_queue``)
+     - 8 x 77 = 616 per bank
+     - Under 4,096 bits, and P4 pushes two operations in one cycle.
+   * - ``u_data_array``
+     - write-data slots (``slot_row_q``)
+     - 2 x 288 = 576 per bank
+     - Pipeline registers. They hold the two encoded beats fetched ahead from
+       the line buffer, so a write holds the RAM port for two cycles only.
+   * - ``u_data_array``
+     - read pipeline (``ram_beat_q``, ``result_beat_q``, ``result_q``)
+     - 4 x 79 + 295 = 611 per bank
+     - Pipeline registers of the three-cycle RAM read and of SECDED.
+   * - ``u_data_array``
+     - staging of ``nb_ram_sp_staged`` (enable, address, write data, read data)
+     - 589 per group, one group per bank at 256 KiB and eight at full size
+     - Fan-out registers that timing needs (see `RTL changes for
+       synthesis`_).
+   * - ``u_mem_port``
+     - line of each read-table slot (``u_rd.line_q``)
+     - 48 x 42 = 2,016
+     - Under 4,096 bits.
+   * - ``u_mem_port``
+     - line of each write-pending entry (``u_wr.line_q``)
+     - 48 x 42 = 2,016
+     - Every entry is compared with the line of each new read and write in
+       one cycle, which a RAM cannot do.
+   * - ``u_mem_port``
+     - R skid buffer and W FIFO
+     - 2 x 266 and 3 x 265
+     - Pipeline registers. The skid buffer keeps ``rready`` registered.
+   * - ``u_ingress``
+     - REQ entries, two per core (``g_core[c].req_entry_q``)
+     - 32 x 197 = 6,304
+     - Over 4,096 bits, but the arbiter reads the bank and opcode of all
+       sixteen head entries in every cycle, and the winner's whole entry in
+       the same P0 cycle for the row address and the tracker record. One
+       RAM gives one registered read. The part that P0 does not need to
+       decide (the atomic operand and compare value, 128 bits per entry)
+       comes to 4,096 bits, which the wrapper would keep in flops, and taking
+       it a cycle later would need a second write into the tracker records.
+
+Each unit was synthesized out of context on an untouched copy of the
+repository and again on the branch with this section, with the same command
+and the parameters the unit has in the 256 KiB slice:
+
+.. code-block:: text
+
+   make -C syn unit UNIT=<module> UNIT_FILES="<files>" UNIT_PARAMS="<parameters>" \
+        UNIT_TAG=<name>_before NUM_CORES=2
+
+=================  ===============================  ===============================================
+Unit               ``UNIT_PARAMS``                  ``UNIT_FILES`` beside ``rtl/nb_pkg.sv``
+=================  ===============================  ===============================================
+``nb_amo_modify``  none                             ``nb_io_pkg``, ``nb_mem_fifo``,
+                                                    ``nb_ram_1r1w``, ``nb_trk_prefix_or``,
+                                                    ``nb_trk_find_first``, ``nb_trk_rr_pick``,
+                                                    ``nb_trk_slot``, ``nb_amo_alu``,
+                                                    ``nb_amo_modify``
+``nb_egress``      ``HIT_LINES 3``                  ``nb_mem_fifo``, ``nb_mem_rr_pick``,
+                                                    ``nb_egress``
+``nb_data_array``  ``LLC_SETS 256 QUEUE_DEPTH 8``   ``nb_ecc_pkg``, ``nb_ram_sp``,
+                                                    ``nb_ram_sp_staged``, ``nb_fifo_2in``,
+                                                    ``nb_data_bank``, ``nb_data_array``
+``nb_mem_port``    none                             ``nb_mem_fifo``, ``nb_mem_rr_pick``,
+                                                    ``nb_mem_rd``, ``nb_mem_wr``,
+                                                    ``nb_mem_port``
+``nb_ingress``     none                             ``nb_ingress``
+``nb_tag_pipe``    ``LLC_SETS 256``                 as in `Units out of context`_
+=================  ===============================  ===============================================
+
+.. list-table:: Out-of-context units at 256 KiB parameters, WC before placement
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Setup WNS (ps)
+   * - ``nb_amo_modify``
+     - 45,253
+     - 6,033
+     - 0
+     - 610.1
+   * - ``nb_egress``
+     - 41,057
+     - 8,275
+     - 0
+     - 1,240.2
+   * - ``nb_data_array``
+     - 73,196
+     - 11,040
+     - 64
+     - 1,475.1
+   * - ``nb_mem_port``
+     - 43,300
+     - 7,119
+     - 0
+     - 1,493.2
+   * - ``nb_ingress``
+     - 30,022
+     - 6,464
+     - 0
+     - 859.1
+
+These are the runs on the untouched copy. The flop counts agree with the
+256 KiB slice above. The worst path of ``nb_amo_modify`` is a port path
+(``trk_mod_want`` to ``mod_trk_load``), and within ``nb_amo_modify`` the old
+value store ``u_old_ram`` has 16,778 cells and 3,185 flops (its 3,120 bits and
+the 65-bit read register).
+
 Layout
 ======
 
