@@ -266,11 +266,14 @@ P5      write of both rows with fresh check bits
 P4 is ``nb_decide`` with ``nb_decide_special`` inside it. ``nb_decide`` holds
 the rows of reads, write-backs, notices, cleanup passes and back-invalidation
 data. ``nb_decide_special`` holds the rows of set/way, line, flush and scrub
-passes and of the first and data passes of atomics and I/O operations. It
-takes the row images that ``nb_decide`` built and applies its own edits after
-them, and ``nb_decide`` takes its plan, bank operation and set/way WBB record
-when the pass is one of its flows. The two sets of flows never edit the same
-way in one pass, so the order of the edits does not matter.
+passes and of the first and data passes of atomics and I/O operations.
+``nb_decide`` takes its plan, bank operation and set/way WBB record when the
+pass is one of its flows, and applies its row edits, which come as masks of
+ways to empty or to clean (``llc_clear``, ``llc_clean``, ``sf_clear``,
+``sf_share``). The two sets of flows never edit the same way in one pass, so
+the order of the edits does not matter. The masks do not depend on whether
+the pass acts or waits, which keeps the hierarchical synthesis from timing
+the wait decision through ``nb_decide_special`` twice.
 
 The tag and SF RAMs are single-port. The row address of the P0 operation
 reaches the RAM in P0 and the row comes out in P1, while P5 drives its write

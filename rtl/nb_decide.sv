@@ -224,146 +224,25 @@ module nb_decide
   assign maint_like = rec.maint || flush_active;
 
   // Maintenance, scrub, atomic and I/O rows, decided in nb_decide_special
-  logic is_rmw;
-  logic is_io_read;
-  logic rmw_data;
-  logic rmw_stash;
-  logic rmw_in_place;
-  logic rmw_alloc;
-  logic rmw_victim_out;
-  logic sw_victim;
-  logic special_wait;
+  logic         is_rmw;
+  logic         is_io_read;
+  logic         rmw_data;
+  logic         rmw_stash;
+  logic         rmw_in_place;
+  logic         rmw_alloc;
+  logic         rmw_victim_out;
+  logic         sw_victim;
+  logic         special_wait;
+  nb_llc_ways_t special_llc_clear;
+  nb_llc_ways_t special_llc_clean;
+  logic         special_sf_clear;
+  logic         special_sf_share;
 
   logic repass;
   logic act;
 
   assign repass = read_wait || wb_wait || victim_wait || special_wait;
   assign act    = valid && !repass;
-
-  // ---------------------------------------------------------------------------
-  // Row images
-  // ---------------------------------------------------------------------------
-
-  nb_llc_entry_t new_line;
-  nb_llc_row_t   llc_main;
-  nb_sf_entry_t  sf_entry;
-  nb_sf_row_t    sf_main;
-  nb_sf_ways_t   nru_after;
-
-  always_comb begin
-    new_line       = '0;
-    new_line.valid = 1'b1;
-    new_line.tag   = llc_tag;
-    if (data_alloc) begin
-      new_line.dirty = 1'b1;
-      new_line.cls   = NB_CLASS_C2;
-      new_line.part  = rec.part;
-      new_line.rrpv  = RrpvDead;
-    end else if (rmw_data) begin
-      new_line.dirty = 1'b1;
-      new_line.cls   = rmw_stash ? NB_CLASS_C4 : NB_CLASS_C3;
-      new_line.part  = rec.part;
-      new_line.rrpv  = rmw_stash ? '0 : RrpvLive;
-    end else begin
-      new_line.dirty = rec.dirty;
-      new_line.cls   = rec.cls;
-      new_line.part  = rec.part;
-      new_line.rrpv  = dead ? RrpvDead : RrpvLive;
-    end
-  end
-
-  // LLC
-  always_comb begin
-    llc_main = llc_row;
-    if (act) begin
-      if (look.llc_hit) begin
-        if (is_rs && owner) begin
-          llc_main[look.llc_way] = '0;
-        end
-        if (llc_source) begin
-          llc_main[look.llc_way].rrpv = '0;
-          llc_main[look.llc_way].cls  = NB_CLASS_C4;
-          if (grant_dirty) llc_main[look.llc_way].dirty = 1'b0;
-        end
-        if (upg_grant) begin
-          llc_main[look.llc_way].dirty = 1'b0;
-        end
-        if (wb_hit) begin
-          llc_main[look.llc_way].dirty = hit_entry.dirty || rec.dirty;
-          llc_main[look.llc_way].cls   = rec.cls;
-          if (dead) llc_main[look.llc_way].rrpv = RrpvDead;
-        end
-        if (is_en && ev_apply && dead) begin
-          llc_main[look.llc_way].rrpv = RrpvDead;
-        end
-        if (data_in_place) begin
-          llc_main[look.llc_way].dirty = 1'b1;
-        end
-        if (data_drop_copy) begin
-          llc_main[look.llc_way] = '0;
-        end
-      end
-      if (wb_alloc || data_alloc || rmw_alloc) begin
-        for (int way = 0; way < NB_LLC_WAYS; way++) begin
-          llc_main[way].rrpv = look.llc_aged_rrpv[way];
-        end
-        llc_main[look.llc_vic_way] = new_line;
-      end
-
-      if (look.llc_hit && flush_wb) begin
-        llc_main[look.llc_way] = '0;
-      end
-    end
-  end
-
-  // SF
-  always_comb begin
-    sf_entry = look.sf_hit ? sf_row[look.sf_way] : '0;
-    if (is_read) begin
-      sf_entry.valid = 1'b1;
-      sf_entry.nru   = 1'b1;
-      sf_entry.tag   = sf_tag;
-      if (is_rs && owner) begin
-        sf_entry.presence = look.others | core_bit;
-        sf_entry.excl     = 1'b0;
-      end else if (is_rs && (look.others != '0)) begin
-        sf_entry.presence = look.presence | core_bit;
-        sf_entry.excl     = 1'b0;
-      end else begin
-        sf_entry.presence = core_bit;
-        sf_entry.excl     = 1'b1;
-      end
-    end else if (ev_apply) begin
-      sf_entry.presence = look.presence & ~core_bit;
-      sf_entry.excl     = 1'b0;
-    end else if (is_cleanup) begin
-      sf_entry.presence = look.presence & ~(nb_core_mask_t'(1) << rec.cleanup_core);
-    end
-    if (sf_entry.presence == '0) begin
-      sf_entry = '0;
-    end
-  end
-
-  always_comb begin
-    sf_main   = sf_row;
-    nru_after = '0;
-    if (act) begin
-      if (is_read) begin
-        sf_main[sf_take_way] = sf_entry;
-        for (int way = 0; way < NB_SF_WAYS; way++) begin
-          nru_after[way] = sf_main[way].nru;
-        end
-        // Setting the last clear bit clears every other one instead
-        if (nru_after == '1) begin
-          for (int way = 0; way < NB_SF_WAYS; way++) begin
-            if (nb_sf_way_t'(way) != sf_take_way) sf_main[way].nru = 1'b0;
-          end
-        end
-      end else if ((ev_apply || is_cleanup) && look.sf_hit) begin
-        sf_main[look.sf_way] = sf_entry;
-      end
-    end
-  end
 
   // Bank operation base
   nb_bank_req_t req_base;
@@ -416,15 +295,154 @@ module nb_decide
     .req_base      (req_base),
     .bank_valid    (special_bank_valid),
     .bank_req      (special_bank_req),
-    .llc_main      (llc_main),
-    .sf_main       (sf_main),
-    .llc_next      (llc_next),
-    .sf_next       (sf_next),
+    .llc_clear     (special_llc_clear),
+    .llc_clean     (special_llc_clean),
+    .sf_clear      (special_sf_clear),
+    .sf_share      (special_sf_share),
     .llc_mark_next (llc_mark_next),
     .sf_mark_next  (sf_mark_next),
     .maint_valid   (maint_valid),
     .maint_result  (maint_result)
   );
+
+  // ---------------------------------------------------------------------------
+  // Row images
+  // ---------------------------------------------------------------------------
+
+  nb_llc_entry_t new_line;
+  nb_sf_entry_t  sf_entry;
+  nb_sf_ways_t   nru_after;
+
+  always_comb begin
+    new_line       = '0;
+    new_line.valid = 1'b1;
+    new_line.tag   = llc_tag;
+    if (data_alloc) begin
+      new_line.dirty = 1'b1;
+      new_line.cls   = NB_CLASS_C2;
+      new_line.part  = rec.part;
+      new_line.rrpv  = RrpvDead;
+    end else if (rmw_data) begin
+      new_line.dirty = 1'b1;
+      new_line.cls   = rmw_stash ? NB_CLASS_C4 : NB_CLASS_C3;
+      new_line.part  = rec.part;
+      new_line.rrpv  = rmw_stash ? '0 : RrpvLive;
+    end else begin
+      new_line.dirty = rec.dirty;
+      new_line.cls   = rec.cls;
+      new_line.part  = rec.part;
+      new_line.rrpv  = dead ? RrpvDead : RrpvLive;
+    end
+  end
+
+  // LLC
+  always_comb begin
+    llc_next = llc_row;
+    if (act) begin
+      if (look.llc_hit) begin
+        if (is_rs && owner) begin
+          llc_next[look.llc_way] = '0;
+        end
+        if (llc_source) begin
+          llc_next[look.llc_way].rrpv = '0;
+          llc_next[look.llc_way].cls  = NB_CLASS_C4;
+          if (grant_dirty) llc_next[look.llc_way].dirty = 1'b0;
+        end
+        if (upg_grant) begin
+          llc_next[look.llc_way].dirty = 1'b0;
+        end
+        if (wb_hit) begin
+          llc_next[look.llc_way].dirty = hit_entry.dirty || rec.dirty;
+          llc_next[look.llc_way].cls   = rec.cls;
+          if (dead) llc_next[look.llc_way].rrpv = RrpvDead;
+        end
+        if (is_en && ev_apply && dead) begin
+          llc_next[look.llc_way].rrpv = RrpvDead;
+        end
+        if (data_in_place) begin
+          llc_next[look.llc_way].dirty = 1'b1;
+        end
+        if (data_drop_copy) begin
+          llc_next[look.llc_way] = '0;
+        end
+      end
+      if (wb_alloc || data_alloc || rmw_alloc) begin
+        for (int way = 0; way < NB_LLC_WAYS; way++) begin
+          llc_next[way].rrpv = look.llc_aged_rrpv[way];
+        end
+        llc_next[look.llc_vic_way] = new_line;
+      end
+
+      if (look.llc_hit && flush_wb) begin
+        llc_next[look.llc_way] = '0;
+      end
+
+      // Maintenance, scrub, atomic and I/O edits
+      if (rmw_in_place) begin
+        llc_next[look.llc_way].dirty = 1'b1;
+        if (rmw_stash) begin
+          llc_next[look.llc_way].cls  = NB_CLASS_C4;
+          llc_next[look.llc_way].rrpv = '0;
+        end
+      end
+      for (int way = 0; way < NB_LLC_WAYS; way++) begin
+        if (special_llc_clear[way]) llc_next[way] = '0;
+        else if (special_llc_clean[way]) llc_next[way].dirty = 1'b0;
+      end
+    end
+  end
+
+  // SF
+  always_comb begin
+    sf_entry = look.sf_hit ? sf_row[look.sf_way] : '0;
+    if (is_read) begin
+      sf_entry.valid = 1'b1;
+      sf_entry.nru   = 1'b1;
+      sf_entry.tag   = sf_tag;
+      if (is_rs && owner) begin
+        sf_entry.presence = look.others | core_bit;
+        sf_entry.excl     = 1'b0;
+      end else if (is_rs && (look.others != '0)) begin
+        sf_entry.presence = look.presence | core_bit;
+        sf_entry.excl     = 1'b0;
+      end else begin
+        sf_entry.presence = core_bit;
+        sf_entry.excl     = 1'b1;
+      end
+    end else if (ev_apply) begin
+      sf_entry.presence = look.presence & ~core_bit;
+      sf_entry.excl     = 1'b0;
+    end else if (is_cleanup) begin
+      sf_entry.presence = look.presence & ~(nb_core_mask_t'(1) << rec.cleanup_core);
+    end
+    if (sf_entry.presence == '0) begin
+      sf_entry = '0;
+    end
+  end
+
+  always_comb begin
+    sf_next   = sf_row;
+    nru_after = '0;
+    if (act) begin
+      if (is_read) begin
+        sf_next[sf_take_way] = sf_entry;
+        for (int way = 0; way < NB_SF_WAYS; way++) begin
+          nru_after[way] = sf_next[way].nru;
+        end
+        // Setting the last clear bit clears every other one instead
+        if (nru_after == '1) begin
+          for (int way = 0; way < NB_SF_WAYS; way++) begin
+            if (nb_sf_way_t'(way) != sf_take_way) sf_next[way].nru = 1'b0;
+          end
+        end
+      end else if ((ev_apply || is_cleanup) && look.sf_hit) begin
+        sf_next[look.sf_way] = sf_entry;
+      end
+
+      if (special_sf_clear) sf_next[look.sf_way] = '0;
+      else if (special_sf_share) sf_next[look.sf_way].excl = 1'b0;
+    end
+  end
 
   assign pointer_move = act && back_inval;
   assign pointer_next  = (look.sf_vic_way == nb_sf_way_t'(NB_SF_WAYS - 1)) ? '0 :
@@ -599,7 +617,7 @@ module nb_decide
       bank_valid[0]   = 1'b1;
       bank_req[0].op  = NB_BANK_WRITE_BUF;
       bank_req[0].way = look.llc_vic_way;
-    end else if (special_bank_valid) begin
+    end else if (act && special_bank_valid) begin
       bank_valid[0] = 1'b1;
       bank_req[0]   = special_bank_req;
     end

@@ -1,11 +1,11 @@
 // P4 decision rows of maintenance, scrub, atomic and I/O passes
 //
-// nb_decide handles reads, evictions and back-invalidation data itself and
-// hands us the row images it built. We add the set/way, line, scrub and flush
-// rows and the first and data passes of atomics and I/O operations, whose
-// plans, bank operation and spare-WBB record nb_decide takes when the pass is
-// one of ours. The row edits of these flows never meet those of nb_decide on
-// one way, so applying them after its own gives the same rows.
+// nb_decide handles reads, evictions and back-invalidation data itself. We
+// decide the set/way, line, scrub and flush rows and the first and data passes
+// of atomics and I/O operations, and nb_decide takes our plan, bank operation
+// and spare-WBB record when the pass is one of ours. Row edits leave here as
+// per-way masks that nb_decide applies under its own act, so nothing here
+// waits for act except the marks, which feed nothing else in P4.
 
 module nb_decide_special
   import nb_pkg::*;
@@ -47,11 +47,11 @@ module nb_decide_special
   input  nb_bank_req_t  req_base,
   output logic          bank_valid,
   output nb_bank_req_t  bank_req,
-  // Row images
-  input  nb_llc_row_t   llc_main,
-  input  nb_sf_row_t    sf_main,
-  output nb_llc_row_t   llc_next,
-  output nb_sf_row_t    sf_next,
+  // Row edits, applied by nb_decide when the pass acts
+  output nb_llc_ways_t  llc_clear,
+  output nb_llc_ways_t  llc_clean,
+  output logic          sf_clear,
+  output logic          sf_share,
   output logic          llc_mark_next,
   output logic          sf_mark_next,
   // Maintenance engine
@@ -209,52 +209,28 @@ module nb_decide_special
   // Row images
   // ---------------------------------------------------------------------------
 
+  // A way is either emptied or cleaned, never both, because each edit
+  // belongs to its own flow
   always_comb begin
-    llc_next = llc_main;
-    if (act) begin
-      if (look.llc_hit) begin
-        if (io_read_owner) begin
-          llc_next[look.llc_way] = '0;
-        end
-        if (rmw_in_place) begin
-          llc_next[look.llc_way].dirty = 1'b1;
-          if (rmw_stash) begin
-            llc_next[look.llc_way].cls  = NB_CLASS_C4;
-            llc_next[look.llc_way].rrpv = '0;
-          end
-        end
-      end
-
-      if (sw_take && !sw_busy) begin
-        if (sw_inval) llc_next[sw_way] = '0;
-        else llc_next[sw_way].dirty = 1'b0;
-      end
-      if (look.llc_hit && (is_ml_data || (is_ml && ml_inval) || (rmw_data && flush_active))) begin
-        llc_next[look.llc_way] = '0;
-      end
-      if (ml_llc_dirty && !ml_inval) begin
-        llc_next[look.llc_way].dirty = 1'b0;
-      end
+    llc_clear = '0;
+    llc_clean = '0;
+    if (sw_take && !sw_busy) begin
+      if (sw_inval) llc_clear[sw_way] = 1'b1;
+      else llc_clean[sw_way] = 1'b1;
+    end
+    if (look.llc_hit && (io_read_owner || is_ml_data || (is_ml && ml_inval) ||
+                         (rmw_data && flush_active))) begin
+      llc_clear[look.llc_way] = 1'b1;
+    end
+    if (ml_llc_dirty && !ml_inval) begin
+      llc_clean[look.llc_way] = 1'b1;
     end
   end
 
-  always_comb begin
-    sf_next = sf_main;
-    if (act) begin
-      if (is_rmw && look.sf_hit) begin
-        sf_next[look.sf_way] = '0;
-      end else if (io_read_owner) begin
-        sf_next[look.sf_way].excl = 1'b0;
-      end
-
-      // A clean leaves the holders and drops exclusivity, a clean-invalidate
-      // frees the entry while its snoops are still out
-      if (is_ml && look.sf_hit) begin
-        if (ml_inval) sf_next[look.sf_way] = '0;
-        else sf_next[look.sf_way].excl = 1'b0;
-      end
-    end
-  end
+  // A clean leaves the holders and drops exclusivity, a clean-invalidate
+  // frees the entry while its snoops are still out
+  assign sf_clear = look.sf_hit && (is_rmw || (is_ml && ml_inval));
+  assign sf_share = io_read_owner || (is_ml && look.sf_hit && !ml_inval);
 
   // Flush walks and the damaged-mark clear rewrite the marks of the rows they
   // visit, keeping only damage found by the visit itself
@@ -338,17 +314,17 @@ module nb_decide_special
   always_comb begin
     bank_valid = 1'b0;
     bank_req   = req_base;
-    if (act && sw_victim) begin
+    if (sw_victim) begin
       bank_valid   = 1'b1;
       bank_req.op  = NB_BANK_READ_BUF;
       bank_req.way = sw_way;
       bank_req.tag = sw_entry.tag;
       bank_req.trk = op.spare_wbb;
-    end else if (act && ml_llc_dirty) begin
+    end else if (ml_llc_dirty) begin
       bank_valid   = 1'b1;
       bank_req.op  = NB_BANK_READ_BUF;
       bank_req.way = look.llc_way;
-    end else if (act && scrub_go) begin
+    end else if (scrub_go) begin
       bank_valid   = 1'b1;
       bank_req.op  = NB_BANK_SCRUB;
       bank_req.way = sw_way;
