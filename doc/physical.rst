@@ -766,41 +766,80 @@ Unit               ``UNIT_PARAMS``                  ``UNIT_FILES`` beside ``rtl/
    :header-rows: 1
 
    * - Unit
+     - Run
      - Cells
      - Flops
      - Macros
      - Setup WNS (ps)
    * - ``nb_amo_modify``
+     - before, after
      - 45,253
      - 6,033
      - 0
      - 610.1
    * - ``nb_egress``
+     - before, after
      - 41,057
      - 8,275
      - 0
      - 1,240.2
    * - ``nb_data_array``
+     - before
      - 73,196
      - 11,040
      - 64
      - 1,475.1
    * - ``nb_mem_port``
+     - before
      - 43,300
      - 7,119
      - 0
      - 1,493.2
    * - ``nb_ingress``
+     - before
      - 30,022
      - 6,464
      - 0
      - 859.1
+   * - ``nb_tag_pipe``
+     - before
+     - 84,302
+     - 8,213
+     - 72
+     - 446.0
+   * - ``nb_tag_pipe``
+     - after
+     - 85,211
+     - 8,213
+     - 72
+     - 378.7
 
-These are the runs on the untouched copy. The flop counts agree with the
-256 KiB slice above. The worst path of ``nb_amo_modify`` is a port path
-(``trk_mod_want`` to ``mod_trk_load``), and within ``nb_amo_modify`` the old
-value store ``u_old_ram`` has 16,778 cells and 3,185 flops (its 3,120 bits and
-the 65-bit read register).
+The "before" runs are on the untouched copy and the "after" runs on the
+branch. Where both runs of a unit give one line, their figures are
+identical, as they should be, because none of the unit's files changed. The
+flop counts agree with the 256 KiB slice above. The worst path of
+``nb_amo_modify`` is a port path (``trk_mod_want`` to ``mod_trk_load``), and
+within it the old value store ``u_old_ram`` has 16,778 cells and 3,185 flops
+(its 3,120 bits and the 65-bit read register).
+
+The tag pipeline changed because P4 is now two modules, ``nb_decide`` and
+``nb_decide_special`` (see the microarchitecture). ``SYNTH_HIERARCHICAL``
+keeps every module above 1,000 gate equivalents, so ABC maps the two apart
+and cannot optimize across the boundary. Our first version handed the row
+images of ``nb_decide`` to ``nb_decide_special`` and took them back, so the
+wait decision (``act``) crossed the boundary twice. That run had 87,037
+cells and failed 27 port endpoints at -74.1 ps, from
+``maint_pipe_flush_active`` to ``pipe_trk_upd_plan_p4``, and its worst
+register path (``u_part/event_q`` to ``u_part/shadow_event_q``) fell from
+979.1 to 711.4 ps. ``nb_decide_special`` now returns masks of ways to empty
+or clean, which do not depend on ``act``, and ``nb_decide`` applies them. The
+run in the table has no failing endpoint. The same port path is the worst at
+378.7 ps against 446.0 ps before the split, and the worst register path is
+886.3 ps against 979.1 ps. We checked the split against the original
+``nb_decide`` by hand in Yosys (``read_slang`` of both, ``miter -equiv`` and
+``sat -prove-asserts``), which found no difference on any output at
+``LLC_SETS`` 256 and 2048. The first version was checked at 256 only. The
+check is not a make target.
 
 Layout
 ======
