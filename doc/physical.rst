@@ -790,7 +790,7 @@ Unit               ``UNIT_PARAMS``                  ``UNIT_FILES`` beside ``rtl/
      - 64
      - 1,475.1
    * - ``nb_mem_port``
-     - before
+     - before, after
      - 43,300
      - 7,119
      - 0
@@ -816,7 +816,9 @@ Unit               ``UNIT_PARAMS``                  ``UNIT_FILES`` beside ``rtl/
 
 The "before" runs are on the untouched copy and the "after" runs on the
 branch. Where both runs of a unit give one line, their figures are
-identical, as they should be, because none of the unit's files changed. The
+identical, as they should be, because none of the unit's files changed.
+``nb_data_array`` and ``nb_ingress`` were not run on the branch, and their
+files did not change either. The
 flop counts agree with the 256 KiB slice above. The worst path of
 ``nb_amo_modify`` is a port path (``trk_mod_want`` to ``mod_trk_load``), and
 within it the old value store ``u_old_ram`` has 16,778 cells and 3,185 flops
