@@ -108,7 +108,8 @@ The unit testbenches each have their own model of the unit's rules.
 ``make test`` builds everything and runs the unit testbenches and every line
 of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
 listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
-fail the run.
+fail the run. Every build carries Verilator's line, branch and cover-point
+counters, so the same run also writes the coverage data (see `Coverage`_).
 
 Test plan
 =========
@@ -241,6 +242,18 @@ so it builds the same states directly and checks the RTL of both rules there.
 The testbench plays the tag pipe and forwards whatever the CAM allows, so the
 rule that only ReadShared and ReadUnique forward is the tag pipe's and is not
 checked here.
+
+The windows of ``top_repass_after_insert`` and ``top_victim_ahead_of_waiter``
+are a few cycles wide, and where they fall moves with any change of pipeline
+timing. Each test therefore sweeps the offset between its two triggering
+actions (the W release against the read of A, and the CompAck release
+against the eviction of Z), starting at the offset that meets the window
+today and moving out one cycle at a time to either side, 16 cycles for the
+first and 12 for the second (``+span=<n>``). It stops at the first round that
+counts its event (``EV_REPASS_RACE`` with ``EV_INSERT_AHEAD``, or
+``EV_INSERT_AHEAD``) and fails, naming the range, when no round does. For
+example, ``top_victim_ahead_of_waiter`` started 12 cycles either side of its usual offset
+(``+centre=1`` and ``+centre=25``) still found it, in round 12 and round 18.
 
 Replacement and learning
 ------------------------
@@ -560,15 +573,121 @@ Performance
      - The AXI R channel is busy at least 85% of the cycles against a
        60-cycle memory
 
+Seed sweep
+==========
+
+``make test`` runs each random test on the seeds of its lines in
+``top_tests.txt`` only. Before a release, every top-level test whose requests
+are drawn from its seed must also pass seeds 1 to 20. The seed sets the
+addresses, operations and order of those requests, and in every test it also
+sets the memory model's latencies and the L2 models' delays.
+``dv/seed_sweep.sh`` runs the sweep on a given ``Vtb_top`` built with the
+flags of ``make test``:
+
+.. code-block:: sh
+
+   dv/seed_sweep.sh <build>/Vtb_top <log folder>
+
+It runs two tests at a time at the lowest priority, with the plusargs of each
+test's first line in ``top_tests.txt``, and stops a run after an hour of CPU
+time. Each run leaves its log in the folder and one line in
+``results.txt`` there. A run that passed before is skipped, so an interrupted
+sweep can be started again. The tests swept are ``top_random_16core``,
+``top_random_hot``, ``top_reset_under_traffic``, ``top_amo_random``,
+``top_io_random``, ``top_policy_hits``, ``top_learn_halving_random``,
+``top_random_mix``, ``top_hit_bandwidth``, ``top_policy_exact``,
+``top_policy_verdict_128``, ``top_reset_points``, ``top_flush_traffic``,
+``top_uc4_partitions_stash``, ``top_r9_partition_change``,
+``top_r7_final_flush``, ``top_flush_under_traffic``,
+``top_reclaim_mask_change``, ``top_maint_share``,
+``top_uc5_error_injection`` and ``top_io_cap``. Note that
+``top_policy_hits`` draws its traffic from fixed streams, so only its memory
+and L2 timing follow the seed.
+
+Last sweep
+----------
+
+The last sweep ran on a plain ``tb_top`` (no coverage counters) of commit
+``a677856``. It had not finished when these results were written down. The
+eight tests below had reached seed 12 or 13, and the other thirteen tests of
+the list had not started, so the release condition is not yet shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Test
+     - Seeds passed
+     - Seeds failed
+     - Failure
+   * - ``top_random_16core``
+     - 1 to 13
+     - none
+     -
+   * - ``top_random_hot``
+     - 1 to 12
+     - none
+     -
+   * - ``top_reset_under_traffic``
+     - 1 to 13
+     - none
+     -
+   * - ``top_amo_random``
+     - 1 to 13
+     - none
+     -
+   * - ``top_io_random``
+     - 1 to 12
+     - none
+     -
+   * - ``top_policy_hits``
+     - 1 to 12
+     - none
+     -
+   * - ``top_learn_halving_random``
+     - 1 to 12
+     - none
+     -
+   * - ``top_random_mix``
+     - none
+     - 1 to 12
+     - known failure, same reason on every seed ("no MIX_RANGE_CLEAN in the mixed run")
+
+``top_random_mix`` fails its own event count on every seed, as listed in
+``known_issues.txt``, because no range clean runs before the cores finish.
+No other line of its logs reports an error, but the failed count also skips
+the end-of-test flush comparison. No failure outside the known issues was
+seen, so no seed was added to ``top_tests.txt``.
+
 Coverage
 ========
 
-``make coverage`` runs every test again on builds with line, branch and
-user cover-point counters, merges the data and prints the figures of
-``rtl/`` with ``dv/coverage/report.py``. The target is 90% of lines and of
-branches, and every declared cover point hit. Lines excluded from the figures
-are listed with their reason in ``dv/coverage/exclusions.txt``. A cover point
-that is never hit stays declared and is written down below with its reason.
+``make test`` builds every testbench with ``--coverage-line`` and
+``--coverage-user``, and each passing test writes its counts to
+``<build>/test/data``. ``make coverage`` merges that data with
+``verilator_coverage`` and prints the figures of ``rtl/`` with
+``dv/coverage/report.py``. It runs ``make test`` first only when the data
+there was not written from the current sources, which it tells from a digest
+of ``rtl/``, ``dv/``, the Verilator version and the flags that ``make test``
+stores beside the data (the mutant and coverage scripts are left out of the
+digest). In CI it follows ``make test`` and only reports.
+
+The target is 90% of lines and of branches, and every declared cover point
+hit. Lines excluded from the figures are listed with their reason in
+``dv/coverage/exclusions.txt``. A cover point that is never hit stays
+declared and is written down below with its reason.
+
+The report fails when a passing test wrote no data, when a record of the data
+does not read, or when ``verilator_coverage`` fails. A test that failed stops
+before it writes its data, so it is left out of the figures and the report
+names it. A figure under its target is printed as UNMET and does not fail the
+target.
+
+The counters cost little. Against the run times of a plain build, a
+top-level test took between 0.84 and 1.44 times the CPU time, and all of
+them together about the same. The longest test (``top_scrub_errors``, about
+190 s of CPU) still took 604 s of wall time at ``JOBS=4`` on a loaded
+machine, so ``dv/run_tests.sh`` gives each test ``TEST_TIMEOUT`` = 1,200 s.
 
 Cover points
 ------------
@@ -763,6 +882,9 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - A reset while core reads are open
    * - ``cp_reset_with_axi_burst_half_done``
      - A reset between the two beats of a memory burst
+   * - ``cp_reset_with_axi_burst_half_done``
+     - Hit before the reset points were rewritten to ignore the power-on
+       reset, and not hit in that form. Not analysed further.
    * - ``cp_reset_with_memory_and_io_busy``
      - A reset with memory reads, memory writes, I/O reads and I/O writes
        all open
@@ -778,10 +900,13 @@ the requesting core, and "owner" is another core holding the line exclusively.
 Results
 -------
 
-``make coverage JOBS=3`` on the branch's own build gave the figures below.
-Every test passed except the two listed in ``known_issues.txt``
-(``top_fwd_stale_wbb`` and ``top_mem_write_chain_order``), which write no
-coverage data and are left out of the figures.
+The figures below come from ``make test JOBS=4`` followed by ``make coverage``
+on the RTL and tests of commit ``a677856``. Every test passed except the four
+listed in ``known_issues.txt`` (``top_fwd_stale_wbb``,
+``top_mem_write_chain_order``, ``top_walk_scrub_revisit`` and
+``top_random_mix`` on seed 6), which write no coverage data and are left out
+of the figures. The figures before the walk queue and the retirement change
+were 99.0% of lines, 97.5% of branches and 125 of 135 points.
 
 .. list-table::
    :header-rows: 1
@@ -792,19 +917,19 @@ coverage data and are left out of the figures.
      - Target
      - Status
    * - Lines of ``rtl/``
-     - 3,142 of 3,175 (99.0%)
+     - 3,195 of 3,236 (98.7%)
      - 90%
      - met
    * - Branches of ``rtl/``
-     - 1,139 of 1,168 (97.5%)
+     - 1,172 of 1,204 (97.3%)
      - 90%
      - met
    * - Cover points
-     - 125 of 135
+     - 124 of 135
      - all
      - unmet
 
-Ten points were never hit. They stay declared.
+Eleven points were never hit. They stay declared.
 
 .. list-table::
    :header-rows: 1
@@ -827,6 +952,9 @@ Ten points were never hit. They stay declared.
    * - ``cp_dynamic_shift_above_eight``
      - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, which
        the counters cannot reach (see below)
+   * - ``cp_reset_with_axi_burst_half_done``
+     - Hit before the reset points were rewritten to ignore the power-on
+       reset, and not hit in that form. Not analysed further.
    * - ``cp_reset_with_memory_and_io_busy``
      - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
        its reset the port counts never showed memory reads, memory writes, I/O
@@ -870,9 +998,5 @@ not require. On its seeds 1 to 3 the memory held B back for over 21,000
 cycles with the slice at its write cap, and the slice never held BREADY low,
 so the point stays unmet.
 
-This run used the halving test at 190 operations per core, where five cores
-halved. It was then raised to 300, where all sixteen halve. The reset points
-of this run were still sampled from flops that start random before the
-power-on reset, so their hits may come from the power-on reset and are not
-counted as evidence. They were then rewritten as ``(rst_n && ...) ##1
-!rst_n`` and have not been measured since.
+The reset points were sampled in their form ``(rst_n && ...) ##1 !rst_n``,
+so the power-on reset no longer hits them.
