@@ -1122,8 +1122,10 @@ utilization of 40% its die edge held only 524 pin positions and pin placement
 stopped (``PPL-0024``), so ``syn/config.mk`` sizes its die at 10%. The
 second try with that setting passed. The first try of ``nb_issue_arb``, on
 the RTL with the timing change above, stopped the same way (7,704 pins
-against 2,556 positions), and its die is now sized at 3%. Its second try and
-the first of ``nb_io_port`` had not finished when this table was written.
+against 2,556 positions), and its die is now sized at 3%. Its second try
+had not finished when this table was written. A layout of ``nb_io_port`` was
+stopped at 40% of its first detailed routing pass (1,579 violations so far),
+because the port's RTL had changed since it started.
 At 3% the arbiter's logic sits in the middle of a die about 220 um wide, with
 its pins on the edge, so its port paths carry wires that the slice does not
 have. The clock tree of ``nb_maint`` has an
