@@ -1032,7 +1032,9 @@ constants (``NB_MSHRS``, ``NB_WBBS``), and they are 187,509 cells out of
 context with the payload store.
 
 The table gives every layout that finished, with the RTL it was made from.
-"Current" is the RTL as it is in the repository. The source files of ``nb_learn_regs``,
+"Current" is the RTL as it is in the repository. The record input of
+``nb_maint`` (``pipe_trk_alloc_rec_p4``) narrowed with the payload store
+after its layout. The source files of ``nb_learn_regs``,
 ``nb_regs`` and ``nb_learn`` have not changed since their layouts. Slack is
 in ps, setup as WNS and TNS, hold as the worst slack, and hold includes the
 removal check of ``rst_n``. The flow time is for a machine shared with
@@ -1076,7 +1078,7 @@ for the size.
      - 718.6
      - 22 min (2)
    * - nb_maint
-     - current, with the walk queue
+     - with the walk queue, before the narrow tracker record
      - 7,834 of 7,834
      - 0
      - 866.9 / 0.0
