@@ -50,18 +50,19 @@ make lint test elab
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the slice at both sizes |
-| `make test` | every unit testbench and the top-level tests, ending with `N passed, N failed` |
+| `make test` | every unit testbench and the top-level tests on builds with Verilator's line, branch and cover-point counters, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage` | merges the line, branch and cover-point data that `make test` writes (its builds carry Verilator's counters) and prints per-file line and branch coverage of `rtl/` against the 90% required (`dv/coverage/report.py`); it runs `make test` first only when no data of the current sources is there; in CI after `make test` |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
 | `make mutants` | the 36 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its unit or top-level test, with the eqy proof of each row in `dv/mutants/proofs.tsv`; in CI after `make elab` |
 | `make formal` | the SymbiYosys proofs of doc/formal.rst, one solver at a time; CI runs it with `FORMAL_KNOWN=skip`, which leaves out and prints the proofs listed in `formal/known_issues.txt`; `make formal-faults` runs each proof against its planted fault, outside CI |
 | `make synth` | OpenROAD flow synthesis of the full-size slice, timed at the slow corner before placement (see doc/physical.rst) |
-| `make pnr` | OpenROAD flow layout of the units listed in `syn/units.txt`, one at a time from the same config and SDC, with one release line per unit; the 256 KiB slice as a whole is not laid out |
+| `make pnr` | OpenROAD flow layout of the units listed in `syn/units.txt` (every unit of the slice, each with the parameters it is laid out at), one at a time from the same config and SDC, with one release line per unit; the 256 KiB slice as a whole is not laid out |
 | `make gate` | the routed `nb_learn_regs` netlist beside its RTL in Icarus, from X through reset and 2,000 random cycles, after `make pnr` |
 
-CI (`.ci/run`) runs `make lint test elab`, then `make mutants` and
-`make formal FORMAL_KNOWN=skip`, and prints the time of each step. In
+CI (`.ci/run`) runs `make lint test`, `make coverage` and `make elab`, then
+`make mutants` and `make formal FORMAL_KNOWN=skip`, and prints the time of
+each step. In
 `make test` the top-level testbench is built on every core while the unit
 testbenches build beside it, and the top-level tests start
 as soon as their binary is ready, longest first by the run times in
@@ -69,9 +70,12 @@ as soon as their binary is ready, longest first by the run times in
 `build/test/logs/run_times.txt`, which is copied over that file when tests
 are added or change length. A test missing from the file starts first.
 
-`make coverage` runs the same list on builds with `--coverage-line` and
-`--coverage-user`, merges the data with `verilator_coverage` and prints the
-line and branch coverage of each file in `rtl/`. A line or branch arm counts
+`make test` builds with `--coverage-line` and `--coverage-user` and leaves
+the data of every test beside a digest of the sources it was built from.
+`make coverage` merges that data with `verilator_coverage` and prints the
+line and branch coverage of each file in `rtl/`, and runs `make test` first
+when the digest does not match the tree. The mutant runner starts its
+top-level rows from the same instrumented build. A line or branch arm counts
 as covered when any test hit it in any instance. Exclusions, each with its
 reason, are in `dv/coverage/exclusions.txt`. A test that fails stops before
 it writes its data, so its coverage is left out and the report names it. A
@@ -127,6 +131,17 @@ bursts into line operations under `IO_CAP`, keeps writes of one AWID visible
 in order, serves coherent read-once reads, and answers WRAP, FIXED and
 oversized bursts with SLVERR.
 
+The tracker table keeps in flops only what its control reads every cycle.
+The write-once part of an MSHR's request goes into two 1R1W arrays: a request
+store of partition, stash and error flags, read by the P0 grant of a pass,
+and an operand store of the atomic operation and operands in the modify step,
+read by its slot load. The record the pipeline reads at P1 narrows from 214
+to 32 bits. This took the tracker file from 268,751 to 187,509 cells and from
+24,535 to 17,319 flops out of context (`make -C syn unit UNIT=nb_trackers`).
+The other large flop holders (the atomic old-value store, the egress hit
+FIFOs, the data array, memory port and ingress) stay in flops, each for a
+reason given in doc/physical.rst.
+
 Every top-level test but one (see the known issues) ends with a full flush
 through the registers, after which memory alone must hold the scoreboard's
 value of every line. In the error tests the scoreboard follows where each
@@ -135,9 +150,10 @@ poisoned copy must be dropped by the flush, leaving memory with the good
 data. A dirty way lost to a tag double-bit error leaves memory with the
 older value.
 
-`make synth` has finished at both sizes (see the measured results). `make
-pnr` lays out units, because the slice is far past the size that routes
-here, and four of its six units have been laid out so far.
+`make synth` times the full-size slice in about 40 minutes (see the
+measured results). `make pnr` lays out units, because the slice is far past
+the size that routes here. `syn/units.txt` lists every unit of the slice,
+and six of them have a passing layout so far.
 
 ### Measured results
 
@@ -155,16 +171,16 @@ here, and four of its six units have been laid out so far.
 | Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
 | Setup at WC before placement, 256 KiB slice, with the line tag of bank requests and the partition victim read in P3 | no negative slack | +268.9 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps; hold before CTS +0.6 ps at WC, -14.9 ps at BC | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 693,239 cells (trackers 270,522), 82,513 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_maint: 6,705 nets routed, 0 DRC, setup +831.1 ps, hold +8.9 ps (WC) and +1.6 ps (BC). nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. nb_regs: 12,858 nets routed, 0 DRC, setup +186.6 ps, hold +30.1 ps and +11.6 ps. nb_learn: 11,956 nets routed, 0 DRC, setup +491.6 ps, hold +5.7 ps and +1.6 ps. nb_issue_arb and nb_ingress have no result | `make pnr` |
+| Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_scrub: 424 nets routed, 0 DRC, setup +1,659.2 ps, hold +14.3 ps (WC) and +4.8 ps (BC). nb_maint (walk queue, before the narrow tracker record): 7,834 nets routed, 0 DRC, setup +866.9 ps, hold +8.9 ps and +3.7 ps. nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. nb_regs: 12,858 nets routed, 0 DRC, setup +186.6 ps, hold +30.1 ps and +11.6 ps. nb_learn: 11,956 nets routed, 0 DRC, setup +491.6 ps, hold +5.7 ps and +1.6 ps. The other units of `syn/units.txt` have no result | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
 | RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5% | `make coverage` |
 | Cover points of the test plan (doc/verification.rst) | every point hit | 125 of 135 | `make coverage` |
 | SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 15 s); line rule and the retirement-hold limit bounded, 18 steps (131 s); completion bound proved as stage bounds (abc pdr, 8 s) and step rules (k-induction, 3 s), summed by hand; its whole-lifetime form undecided and skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 157 s) |
-| Tag pipeline out of context, full size, WC before placement | no register path under 3.0 ns | worst register or macro endpoint +758.7 ps, worst path +106.8 ps (port to port), 103,840 cells, 192 macros | `make -C syn unit UNIT=nb_tag_pipe` |
-| Trackers out of context, WC before placement | no register path under 3.0 ns | worst register-to-register path +1,307.0 ps, worst register endpoint +493.1 ps (from the P1 CAM port), worst path +279.7 ps (port to port), 249,854 cells | `make -C syn unit UNIT=nb_trackers` |
-| P0 arbiter out of context, WC before placement | no register path under 3.0 ns | worst register endpoint +572.7 ps. Worst path -277.8 ps, port to port under the 900 ps port budgets (256 output endpoints), about 1.7 ns in the slice | `make -C syn unit UNIT=nb_issue_arb` |
+| Tag pipeline out of context, 256 KiB, WC before placement, with nb_decide_special | no register path under 3.0 ns | worst register path +886.3 ps, worst path +378.7 ps (port to port), 85,211 cells (84,302 before the split) | `make -C syn unit UNIT=nb_tag_pipe` |
+| Trackers out of context, WC before placement, with the payload store | no register path under 3.0 ns | worst register path +907.4 ps, worst path +52.9 ps (port to port), 187,509 cells, 17,319 flops. Before the payload store: worst path -40.9 ps (616 port endpoints), 268,751 cells, 24,535 flops | `make -C syn unit UNIT=nb_trackers` |
+| P0 arbiter out of context, WC before placement | no path under 3.0 ns with the 900 ps port budgets | worst path +100.7 ps (port to port), worst register endpoint +911.2 ps, 12,286 cells. Before the reservation test and the port flags were moved off its path: -225.5 ps on 247 outputs, 15,887 cells | `make -C syn unit UNIT=nb_issue_arb` |
 
 All simulation figures are at `LLC_SETS=256` in Verilator. The
 out-of-context unit figures are at full size with the file lists given in
