@@ -1157,6 +1157,10 @@ Signal                          Type                   From, to     Meaning
 ``learn_reg_rdata``             logic [31:0]           regs         learning block read data, registered
 ==============================  =====================  ===========  ==================================================
 
+Both register blocks gate the APB access phase with the synchronized reset
+itself, not with a flop behind it, so an access that waited through reset
+completes in the first cycle after the end of reset.
+
 Partitions, maintenance and scrubbing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -60,21 +60,13 @@ module nb_learn_regs
   // APB phases
   // ---------------------------------------------------------------------------
 
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
+  // Gated by the synchronized reset itself, as in nb_regs, so an access in
+  // the first cycle after the end of reset takes effect
   logic access;
   logic write_access;
   logic select_phase;
 
-  assign access       = apb_slice_psel && apb_slice_penable && live_q;
+  assign access       = apb_slice_psel && apb_slice_penable && rst_n;
   assign write_access = access && apb_slice_pwrite;
   assign select_phase = apb_slice_psel && !access;
 

@@ -123,24 +123,16 @@ module nb_regs
   // APB access
   // ---------------------------------------------------------------------------
 
-  // No access completes while the slice is in reset
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
+  // No access completes while the slice is in reset. The synchronized reset
+  // gates the access itself, because a flop behind it would add a cycle and
+  // APB must answer in the first cycle after the end of reset.
   logic                     access;
   logic                     write_access;
   logic                     read_access;
   logic [NB_APB_ADDR_W-1:0] addr;
   logic [31:0]              byte_mask;
 
-  assign access       = apb_slice_psel && apb_slice_penable && live_q;
+  assign access       = apb_slice_psel && apb_slice_penable && rst_n;
   assign write_access = access && apb_slice_pwrite;
   assign read_access  = access && !apb_slice_pwrite;
   assign addr         = apb_slice_paddr;
@@ -149,7 +141,7 @@ module nb_regs
     assign byte_mask[8*byte_index+:8] = {8{apb_slice_pstrb[byte_index]}};
   end
 
-  assign slice_apb_pready = live_q;
+  assign slice_apb_pready = rst_n;
 
   // ---------------------------------------------------------------------------
   // Error events
