@@ -1157,6 +1157,13 @@ Signal                          Type                   From, to     Meaning
 ``learn_reg_rdata``             logic [31:0]           regs         learning block read data, registered
 ==============================  =====================  ===========  ==================================================
 
+Every error event (``nb_err_evt_t``) carries ``addr_valid``, which the
+register block keeps for ``NB_ERR_FIRST_INFO.ADDR_VALID``. Data, AXI and I/O
+errors set it, and so do the ingress and the I/O port for a REQ or WB. Tag and
+SF errors clear it, as do the tracker file for a CompAck or snoop answer that
+no tracker expects and the ingress for a SNPRSP with a wrong ``last``. Only
+the data array and the tag pipe fill ``BANK``, ``ROW`` and ``WAY``.
+
 Both register blocks gate the APB access phase with the synchronized reset
 itself, not with a flop behind it, so an access that waited through reset
 completes in the first cycle after the end of reset.

@@ -478,6 +478,7 @@ module nb_data_bank
 
   assign dat_reg_err_valid = result_valid_q && result_beat_q.report && result_error;
   assign dat_reg_err.kind = result_q.de_words != '0 ? NB_ERR_DATA_UE : NB_ERR_DATA_CE;
+  assign dat_reg_err.addr_valid = 1'b1;
   assign dat_reg_err.line = {
     result_beat_q.tag, result_beat_q.loc.row[ROW_LOW_W-1:0], nb_bank_t'(BANK)
   };

@@ -359,6 +359,7 @@ module nb_ingress
       ing_reg_err_valid <= req_overflow || wb_bad_last || snp_bad_last;
       if (req_overflow || wb_bad_last || snp_bad_last) begin
         ing_reg_err.kind <= NB_ERR_PROTOCOL;
+        ing_reg_err.addr_valid <= req_overflow || wb_bad_last;
         ing_reg_err.line <= req_overflow ? l2_slice_req_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W] :
                             wb_bad_last  ? l2_slice_wb_msg.line : '0;
         ing_reg_err.bank <= '0;

@@ -49,6 +49,7 @@ module nb_io_err
     io_reg_err_valid = |send;
     io_reg_err       = '0;
     io_reg_err.kind  = send[2] ? NB_ERR_PROTOCOL : NB_ERR_IO;
+    io_reg_err.addr_valid = |send;
     for (int source = 0; source < Sources; source++) begin
       if (send[source]) io_reg_err.line = line_q[source];
     end

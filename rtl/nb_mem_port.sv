@@ -213,8 +213,9 @@ module nb_mem_port
   assign mem_reg_err_valid = rd_err_valid || wr_err_valid;
   assign mem_reg_err = '{
           kind: err_pick_wr ? NB_ERR_AXI_WRITE : NB_ERR_AXI_READ,
+          addr_valid: 1'b1,
           line: err_line,
-          bank: nb_bank_of(err_line),
+          bank: '0,
           row: '0,
           way: '0
       };

@@ -500,6 +500,7 @@ package nb_pkg;
 
   typedef struct packed {
     nb_err_kind_e  kind;
+    logic          addr_valid;
     nb_line_addr_t line;
     nb_bank_t      bank;
     logic [NB_SF_ROW_W-1:0] row;

@@ -499,12 +499,6 @@ module nb_regs
     end
   end
 
-  function automatic logic kind_has_addr(nb_err_kind_e kind);
-    return !((kind == NB_ERR_TAG_CE) || (kind == NB_ERR_TAG_UE) || (kind == NB_ERR_SF_CE) ||
-             (kind == NB_ERR_SF_UE));
-  endfunction
-
-
   // ---------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------
@@ -543,7 +537,7 @@ module nb_regs
         read_data[7:4]   = first_event_q.way;
         read_data[9:8]   = first_event_q.bank;
         read_data[19:10] = first_event_q.row;
-        read_data[30]    = first_valid_q && kind_has_addr(first_event_q.kind);
+        read_data[30]    = first_valid_q && first_event_q.addr_valid;
         read_data[31]    = first_valid_q;
       end
       AddrErrAddrLo: read_data = {first_addr[31:6], 6'd0};

@@ -530,9 +530,7 @@ module nb_trackers
       .clk              (clk),
       .rst_n            (rst_n),
       .ack_err          (ing_trk_ack_valid && !ack_ok),
-      .ack_line         (ack_in_range ? line[ing_trk_ack.trk] : '0),
       .answer_err       (ing_trk_snp_answer_valid && !answer_ok),
-      .answer_line      (answer_in_range ? line[ing_trk_snp_answer.trk] : '0),
       .trk_reg_err_valid(trk_reg_err_valid),
       .trk_reg_err      (trk_reg_err)
   );
