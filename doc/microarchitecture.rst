@@ -199,7 +199,8 @@ Field                    What the tracker does
 ``modify``               once snoops and data are in, run the modify step on the buffer; DAT,
                          memory writes and the data pass wait for it
 ``io_read``              once data is complete, hold the buffer until the I/O port has read it
-``log_protocol``         the pass found a reserved atomic operation; the I/O port logs it
+``log_protocol``         the pass found a reserved atomic operation or a WB class of 5 to 7;
+                         the I/O port logs it
 =======================  =====================================================================
 
 A SnpShared answered with ``final_shared`` clear makes the tracker run a
@@ -223,6 +224,7 @@ ReadUnique, sharers or none, miss      snoop sharers, ``mem_read``, ``send_dat``
 Upgrade, requester in presence         snoop other sharers, ``send_rsp`` UpgradeGrant
                                        (dirty if the LLC copy was dirty), wait CompAck
 WriteBack, stale                       ``send_rsp`` WbAck
+WB with ``cls`` 5 to 7                 ``send_rsp`` WbAck, ``log_protocol``, nothing else
 WriteBack, LLC hit                     WRITE_BUF in place, ``bank_write``, RRPV 3 when dead,
                                        ``send_rsp`` WbAck
 WriteBack, LLC miss, live              allocate: victim READ_BUF into the spare when dirty,
@@ -1063,7 +1065,7 @@ Signal                          Type                   From, to     Meaning
 ``pipe_trk_alloc_plan_p4``      nb_trk_plan_t          pipe,trk
 ``pipe_trk_spare_free_p4``      logic                  pipe,trk     the spare was not needed
 ``pipe_trk_spare_free_id_p4``   nb_trk_t               pipe,trk
-``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, logged with a reserved atomic
+``pipe_io_line_p4``             nb_line_addr_t         pipe,io      line of the P4 pass, logged with a ``log_protocol`` plan
 ==============================  =====================  ===========  ==================================================
 
 Data movement

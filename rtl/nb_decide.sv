@@ -606,10 +606,11 @@ module nb_decide
         upd_plan.mem_read      = !look.llc_hit && !fwd_take;
       end
     end else if (is_evict) begin
-      upd_plan.send_rsp   = 1'b1;
-      upd_plan.rsp_op     = NB_RSP_WB_ACK;
-      upd_plan.bank_write = wb_hit || wb_alloc;
-      upd_plan.mem_write  = wb_to_mem;
+      upd_plan.send_rsp     = 1'b1;
+      upd_plan.rsp_op       = NB_RSP_WB_ACK;
+      upd_plan.bank_write   = wb_hit || wb_alloc;
+      upd_plan.mem_write    = wb_to_mem;
+      upd_plan.log_protocol = rec.cls > NB_CLASS_C4;
     end else if (is_data) begin
       upd_plan.bank_write = data_in_place || data_alloc;
       upd_plan.mem_write  = data_to_mem;

@@ -1,4 +1,5 @@
-// Error reports of the I/O port and of reserved atomic operations
+// Error reports of the I/O port and of reserved atomic operations and WB
+// classes
 //
 // The register block has one event input for the I/O port, so each of our
 // three sources keeps one pending event and we send the lowest pending one in

@@ -258,8 +258,8 @@ module nb_io_port
 
   assign io_mod_rd_line = nb_io_wline_t'(stage_rdata);
 
-  // A reserved atomic operation is logged when its error answer is planned,
-  // with the line of that same P4 pass
+  // A reserved atomic operation or WB class is logged when its answer is
+  // planned, with the line of that same P4 pass
   assign amo_err_valid  = pipe_trk_upd_valid_p4 && pipe_trk_upd_plan_p4.log_protocol;
   assign amo_err_line   = pipe_io_line_p4;
 

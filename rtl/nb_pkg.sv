@@ -370,7 +370,7 @@ package nb_pkg;
     nb_sf_set_t    sf_set;
     nb_sf_way_t    sf_way;
     // Atomics and I/O: modify the gathered line, hold it for the I/O port,
-    // log a reserved atomic operation
+    // log a reserved atomic operation or WB class
     logic          modify;
     logic          io_read;
     logic          log_protocol;
