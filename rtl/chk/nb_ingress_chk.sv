@@ -19,7 +19,13 @@ module nb_ingress_chk
   input logic        trk_ing_wbb_avail,
   input logic        slice_l2_snprsp_ready,
   input logic        slice_l2_ack_ready,
+  input logic        req_accept,
   input logic        req_overflow,
+  input nb_req_msg_t l2_slice_req_msg,
+  input logic        slice_l2_credit_valid,
+  input nb_core_t    slice_l2_credit_core,
+  input logic        ing_reg_err_valid,
+  input nb_err_evt_t ing_reg_err,
   input logic [1:0]  req_count_q   [NB_CORES],
   input logic        req_inflight_q[NB_CORES]
 );
@@ -36,11 +42,31 @@ module nb_ingress_chk
   // A WBB is taken only while more than the reserve is free
   assert property (@(posedge clk) disable iff (!rst_n) ing_trk_wbb_alloc |-> trk_ing_wbb_avail);
 
-  // A REQ beyond the core's credits is an L2 fault
-  assert property (@(posedge clk) disable iff (!rst_n) !req_overflow)
-  else $error("nb_ingress: REQ without a credit");
+  // A REQ without a credit is dropped and logged with its line
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_overflow |=> ing_reg_err_valid && (ing_reg_err.kind == NB_ERR_PROTOCOL) &&
+                     ing_reg_err.addr_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) req_overflow);
 
   for (genvar core = 0; core < NB_CORES; core++) begin : g_core
+    logic [2:0] credited_q;
+
+    // REQs taken with a credit whose credit has not gone back yet
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credited_q <= '0;
+      end else begin
+        credited_q <= credited_q +
+                      3'(req_accept && !req_overflow && (l2_slice_req_msg.core == nb_core_t'(core))) -
+                      3'(slice_l2_credit_valid && (slice_l2_credit_core == nb_core_t'(core)));
+      end
+    end
+
+    // Each credited REQ holds an entry until its credit leaves, so a dropped
+    // REQ neither takes an entry nor brings a credit back
+    assert property (@(posedge clk) disable iff (!rst_n)
+      credited_q == 3'(req_count_q[core]) +
+                    3'(slice_l2_credit_valid && (slice_l2_credit_core == nb_core_t'(core))));
     assert property (@(posedge clk) disable iff (!rst_n) req_count_q[core] <= 2'd2);
     assert property (@(posedge clk) disable iff (!rst_n)
       req_inflight_q[core] |-> (req_count_q[core] != 2'd0));
