@@ -784,8 +784,10 @@ module tb_mem_port;
       end else begin
         err_expect.delete(found);
       end
-      if (mem_reg_err.bank != line[1:0]) begin
-        fail("error event bank field wrong");
+      // An AXI error fills the line address alone
+      if (!mem_reg_err.addr_valid || mem_reg_err.bank != '0 || mem_reg_err.row != '0 ||
+          mem_reg_err.way != '0) begin
+        fail("error event fields other than the line address not zero");
       end
     end
   endtask
