@@ -789,6 +789,8 @@ module tb_tag_pipe;
       wb = (p.op.op == NB_OP_WRITE_BACK);
       e.plan.send_rsp = 1'b1;
       e.plan.rsp_op = NB_RSP_WB_ACK;
+      // A reserved class is a protocol error whether or not the sender holds the line
+      e.plan.log_protocol = int'(p.rec.cls) > 4;
       if (!(sw >= 0 && holders[c])) begin
         e.flow = "evict_stale";
       end else if (int'(p.rec.cls) > 4) begin
