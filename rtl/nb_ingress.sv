@@ -89,6 +89,7 @@ module nb_ingress
   logic        req_inflight_q[NB_CORES];
 
   logic     req_accept;
+  logic     req_credit_returning;
   logic     req_overflow;
   logic     p1_core_valid;
   logic     p1_core_pop;
@@ -96,8 +97,14 @@ module nb_ingress
 
   assign slice_l2_req_ready = pipe_all_init_done;
   assign req_accept         = l2_slice_req_valid && slice_l2_req_ready;
-  assign req_overflow       = req_accept &&
-                              (req_count_q[l2_slice_req_msg.core] == 2'(EntriesPerCore));
+
+  // An entry whose credit is still on its way back is not yet the core's, so
+  // a REQ in that cycle has no credit and must not take it from the next one
+  assign req_credit_returning = slice_l2_credit_valid &&
+                                (slice_l2_credit_core == l2_slice_req_msg.core);
+  assign req_overflow = req_accept &&
+                        ((req_count_q[l2_slice_req_msg.core] + 2'(req_credit_returning)) >=
+                         2'(EntriesPerCore));
 
   assign p1_core_valid = pipe_all_p1_valid && (pipe_all_p1_result.op.src == NB_SRC_CORE);
   assign p1_core_pop   = p1_core_valid && (pipe_all_p1_result.outcome != NB_P1_SQUASH);

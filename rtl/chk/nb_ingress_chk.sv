@@ -67,6 +67,7 @@ module nb_ingress_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       credited_q == 3'(req_count_q[core]) +
                     3'(slice_l2_credit_valid && (slice_l2_credit_core == nb_core_t'(core))));
+    assert property (@(posedge clk) disable iff (!rst_n) credited_q <= 3'd2);
     assert property (@(posedge clk) disable iff (!rst_n) req_count_q[core] <= 2'd2);
     assert property (@(posedge clk) disable iff (!rst_n)
       req_inflight_q[core] |-> (req_count_q[core] != 2'd0));
