@@ -1095,7 +1095,13 @@ for ready. Ready may rise before valid or after it.
      - No handshake. The L2 samples them on every cycle.
 
 A REQ sent without a credit is accepted, dropped and counted as a protocol
-error. It gets no answer and returns no credit.
+error. It gets no answer and returns no credit. A returned credit belongs to
+the core only after the rising edge at which it samples
+``slice_l2_credit_valid``, so a REQ transferred on that same edge was sent
+without it. For example, a core with both requests in the slice whose first
+request's credit is raised in cycle 10 may send its next REQ from cycle 11 on.
+A REQ transferred in cycle 10 is dropped, and the entry stays free for the
+credit.
 
 The slice keeps two request entries per core, so one core's requests do not
 block another's at the REQ port. Core requests enter the tag pipeline round
