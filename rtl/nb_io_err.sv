@@ -1,4 +1,5 @@
-// Error reports of the I/O port and of reserved atomic operations
+// Error reports of the I/O port and of reserved atomic operations and WB
+// classes
 //
 // The register block has one event input for the I/O port, so each of our
 // three sources keeps one pending event and we send the lowest pending one in
@@ -49,6 +50,7 @@ module nb_io_err
     io_reg_err_valid = |send;
     io_reg_err       = '0;
     io_reg_err.kind  = send[2] ? NB_ERR_PROTOCOL : NB_ERR_IO;
+    io_reg_err.addr_valid = |send;
     for (int source = 0; source < Sources; source++) begin
       if (send[source]) io_reg_err.line = line_q[source];
     end

@@ -370,7 +370,7 @@ package nb_pkg;
     nb_sf_set_t    sf_set;
     nb_sf_way_t    sf_way;
     // Atomics and I/O: modify the gathered line, hold it for the I/O port,
-    // log a reserved atomic operation
+    // log a reserved atomic operation or WB class
     logic          modify;
     logic          io_read;
     logic          log_protocol;
@@ -500,6 +500,7 @@ package nb_pkg;
 
   typedef struct packed {
     nb_err_kind_e  kind;
+    logic          addr_valid;
     nb_line_addr_t line;
     nb_bank_t      bank;
     logic [NB_SF_ROW_W-1:0] row;

@@ -123,24 +123,16 @@ module nb_regs
   // APB access
   // ---------------------------------------------------------------------------
 
-  // No access completes while the slice is in reset
-  logic live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
-
+  // No access completes while the slice is in reset. The synchronized reset
+  // gates the access itself, because a flop behind it would add a cycle and
+  // APB must answer in the first cycle after the end of reset.
   logic                     access;
   logic                     write_access;
   logic                     read_access;
   logic [NB_APB_ADDR_W-1:0] addr;
   logic [31:0]              byte_mask;
 
-  assign access       = apb_slice_psel && apb_slice_penable && live_q;
+  assign access       = apb_slice_psel && apb_slice_penable && rst_n;
   assign write_access = access && apb_slice_pwrite;
   assign read_access  = access && !apb_slice_pwrite;
   assign addr         = apb_slice_paddr;
@@ -149,7 +141,7 @@ module nb_regs
     assign byte_mask[8*byte_index+:8] = {8{apb_slice_pstrb[byte_index]}};
   end
 
-  assign slice_apb_pready = live_q;
+  assign slice_apb_pready = rst_n;
 
   // ---------------------------------------------------------------------------
   // Error events
@@ -507,12 +499,6 @@ module nb_regs
     end
   end
 
-  function automatic logic kind_has_addr(nb_err_kind_e kind);
-    return !((kind == NB_ERR_TAG_CE) || (kind == NB_ERR_TAG_UE) || (kind == NB_ERR_SF_CE) ||
-             (kind == NB_ERR_SF_UE));
-  endfunction
-
-
   // ---------------------------------------------------------------------------
   // Read mux
   // ---------------------------------------------------------------------------
@@ -551,7 +537,7 @@ module nb_regs
         read_data[7:4]   = first_event_q.way;
         read_data[9:8]   = first_event_q.bank;
         read_data[19:10] = first_event_q.row;
-        read_data[30]    = first_valid_q && kind_has_addr(first_event_q.kind);
+        read_data[30]    = first_valid_q && first_event_q.addr_valid;
         read_data[31]    = first_valid_q;
       end
       AddrErrAddrLo: read_data = {first_addr[31:6], 6'd0};
