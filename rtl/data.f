@@ -10,6 +10,7 @@ rtl/nb_ecc_pkg.sv
 rtl/nb_ram_sp.sv
 rtl/nb_ram_sp_staged.sv
 rtl/nb_ram_1r1w.sv
+rtl/nb_rst_stage.sv
 rtl/nb_rst_sync.sv
 rtl/nb_fifo_2in.sv
 rtl/nb_rr_arb.sv

@@ -11,6 +11,7 @@ module nb_learn_regs
 (
   input logic clk,
   input logic rst_n,
+  input logic rst_live,
 
   // APB
   input  logic                     apb_slice_psel,
@@ -60,13 +61,13 @@ module nb_learn_regs
   // APB phases
   // ---------------------------------------------------------------------------
 
-  // Gated by the synchronized reset itself, as in nb_regs, so an access in
-  // the first cycle after the end of reset takes effect
+  // Gated by the copy of the synchronized reset, as in nb_regs, so an access
+  // in the first cycle after the end of reset takes effect
   logic access;
   logic write_access;
   logic select_phase;
 
-  assign access       = apb_slice_psel && apb_slice_penable && rst_n;
+  assign access       = apb_slice_psel && apb_slice_penable && rst_live;
   assign write_access = access && apb_slice_pwrite;
   assign select_phase = apb_slice_psel && !access;
 

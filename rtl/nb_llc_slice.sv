@@ -145,6 +145,7 @@ module nb_llc_slice
   localparam int unsigned BqDepth = 8;
 
   logic rst_sync_n;
+  logic rst_sync_live;
 
   // Ingress, arbiter and pipe
   logic          ing_arb_req_valid[NB_CORES];
@@ -391,9 +392,10 @@ module nb_llc_slice
   // ---------------------------------------------------------------------------
 
   nb_rst_sync u_rst_sync (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rst_sync_n(rst_sync_n)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rst_sync_n   (rst_sync_n),
+    .rst_sync_live(rst_sync_live)
   );
 
   // ---------------------------------------------------------------------------
@@ -508,6 +510,7 @@ module nb_llc_slice
   ) u_regs (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .rst_live             (rst_sync_live),
     .apb_slice_psel       (apb_slice_psel),
     .apb_slice_penable    (apb_slice_penable),
     .apb_slice_pwrite     (apb_slice_pwrite),
@@ -635,6 +638,7 @@ module nb_llc_slice
   nb_learn_regs u_learn_regs (
     .clk                  (clk),
     .rst_n                (rst_sync_n),
+    .rst_live             (rst_sync_live),
     .apb_slice_psel       (apb_slice_psel),
     .apb_slice_penable    (apb_slice_penable),
     .apb_slice_pwrite     (apb_slice_pwrite),

@@ -17,6 +17,7 @@ module nb_regs
 ) (
   input  logic clk,
   input  logic rst_n,
+  input  logic rst_live,
 
   // APB
   input  logic                     apb_slice_psel,
@@ -123,16 +124,17 @@ module nb_regs
   // APB access
   // ---------------------------------------------------------------------------
 
-  // No access completes while the slice is in reset. The synchronized reset
-  // gates the access itself, because a flop behind it would add a cycle and
-  // APB must answer in the first cycle after the end of reset.
+  // No access completes while the slice is in reset. rst_live is a copy of
+  // the synchronized reset that drives no clear, so an access in the first
+  // cycle after the end of reset takes effect, and the clear net stays out of
+  // the logic.
   logic                     access;
   logic                     write_access;
   logic                     read_access;
   logic [NB_APB_ADDR_W-1:0] addr;
   logic [31:0]              byte_mask;
 
-  assign access       = apb_slice_psel && apb_slice_penable && rst_n;
+  assign access       = apb_slice_psel && apb_slice_penable && rst_live;
   assign write_access = access && apb_slice_pwrite;
   assign read_access  = access && !apb_slice_pwrite;
   assign addr         = apb_slice_paddr;
@@ -141,7 +143,7 @@ module nb_regs
     assign byte_mask[8*byte_index+:8] = {8{apb_slice_pstrb[byte_index]}};
   end
 
-  assign slice_apb_pready = rst_n;
+  assign slice_apb_pready = rst_live;
 
   // ---------------------------------------------------------------------------
   // Error events

@@ -1,21 +1,39 @@
 // Reset synchronizer: asynchronous assertion, release after two clock edges
 
+// The second stage is built twice. One copy drives every asynchronous clear
+// of the slice, the other only the register ports, which must answer in the
+// first cycle after the end of reset. Each copy is an instance of its own so
+// that synthesis cannot merge them, because a merged flop would put the APB
+// answer behind the clear net of every flop in the slice.
 module nb_rst_sync (
     input  logic clk,
     input  logic rst_n,
-    output logic rst_sync_n
+    output logic rst_sync_n,
+    output logic rst_sync_live
 );
 
-  logic [1:0] stage_q;
+  logic first_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_q <= '0;
+      first_q <= 1'b0;
     end else begin
-      stage_q <= {stage_q[0], 1'b1};
+      first_q <= 1'b1;
     end
   end
 
-  assign rst_sync_n = stage_q[1];
+  nb_rst_stage u_clear (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (first_q),
+      .q    (rst_sync_n)
+  );
+
+  nb_rst_stage u_live (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (first_q),
+      .q    (rst_sync_live)
+  );
 
 endmodule

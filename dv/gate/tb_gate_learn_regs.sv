@@ -46,6 +46,7 @@ module tb_gate_learn_regs;
   nb_learn_regs u_rtl (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .rst_live             (rst_n),
     .apb_slice_psel       (apb_slice_psel),
     .apb_slice_penable    (apb_slice_penable),
     .apb_slice_pwrite     (apb_slice_pwrite),
@@ -69,6 +70,7 @@ module tb_gate_learn_regs;
   nb_learn_regs_gate u_gate (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .rst_live             (rst_n),
     .apb_slice_psel       (apb_slice_psel),
     .apb_slice_penable    (apb_slice_penable),
     .apb_slice_pwrite     (apb_slice_pwrite),

@@ -29,6 +29,7 @@ module tb_learn_regs;
   nb_learn_regs dut (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .rst_live             (rst_n),
     .apb_slice_psel       (psel),
     .apb_slice_penable    (penable),
     .apb_slice_pwrite     (pwrite),
