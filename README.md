@@ -155,6 +155,24 @@ measured results). `make pnr` lays out units, because the slice is far past
 the size that routes here. `syn/units.txt` lists every unit of the slice,
 and six of them have a passing layout so far.
 
+### Release
+
+No release is named, and `NB_VERSION` keeps its pre-release value. Every
+feature of the requirements is built and runs at the top level, but these
+release criteria are not met today:
+
+- `make pnr` does not pass for every unit. Six units have passing layouts,
+  some of them on older RTL, and the rest have none (see the known issues).
+- The synthesized netlist has not passed a top-level test, and the X check of
+  the synthesized slice (`make gate-slice`) has not run to completion.
+- The line rule is checked only to 18 steps, and the completion bound is
+  proved in parts whose composition is read off the RTL by hand.
+- The seed sweep of every random top-level test on seeds 1 to 20 has not run
+  on the final RTL.
+- top_ack_backpressure fails for a cause not yet found, so a hang of a held
+  CompAck after the initialization walk is not ruled out.
+- Three cover points of the test plan are unmet (see the known issues).
+
 ### Measured results
 
 | Figure | Target | Measured | Make target (test) |
@@ -177,21 +195,20 @@ and six of them have a passing layout so far.
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
 | RTL line and branch coverage of every test (Verilator `--coverage-line`) | 90% | lines 99.0%, branches 97.5% | `make coverage` |
 | Cover points of the test plan (doc/verification.rst) | every point hit | 125 of 135 | `make coverage` |
-| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction, 15 s); line rule and the retirement-hold limit bounded, 18 steps (131 s); completion bound proved as stage bounds (abc pdr, 8 s) and step rules (k-induction, 3 s), summed by hand; its whole-lifetime form undecided and skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`, 157 s) |
+| SymbiYosys | proofs at four trackers | SF holder rule proved (k-induction); line rule and the retirement-hold limit bounded, 18 steps, with the chain invariants asserted beside them; completion bound proved as stage bounds (abc pdr) and step rules (k-induction), with their sum along every flow checked by `trk_sum` (k-induction, longest flow 149 cycles against `LIFE_MAX` = 160); the line rule's k-induction and the whole-lifetime bound undecided and skipped in CI | `make formal FORMAL_KNOWN=skip` (in `.ci/run`) |
 | Tag pipeline out of context, 256 KiB, WC before placement, with nb_decide_special | no register path under 3.0 ns | worst register path +886.3 ps, worst path +378.7 ps (port to port), 85,211 cells (84,302 before the split) | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement, with the payload store | no register path under 3.0 ns | worst register path +907.4 ps, worst path +52.9 ps (port to port), 187,509 cells, 17,319 flops. Before the payload store: worst path -40.9 ps (616 port endpoints), 268,751 cells, 24,535 flops | `make -C syn unit UNIT=nb_trackers` |
 | P0 arbiter out of context, WC before placement | no path under 3.0 ns with the 900 ps port budgets | worst path +100.7 ps (port to port), worst register endpoint +911.2 ps, 12,286 cells. Before the reservation test and the port flags were moved off its path: -225.5 ps on 247 outputs, 15,887 cells | `make -C syn unit UNIT=nb_issue_arb` |
 
 All simulation figures are at `LLC_SETS=256` in Verilator. The
-out-of-context unit figures are at full size with the file lists given in
-doc/physical.rst. Both slice sizes were synthesized with the hierarchical
-setting in `syn/config.mk`. The full-size run used the RTL before the
-`sf_line_q` fix. The 256 KiB run used the RTL with the line tag and the
-partition victim read in P3, but before the walk queue, the retirement change
-of the trackers and the port delay model of the current SDC. The nb_maint
-layout predates the walk queue as well. The coverage figures come from a run on the
-RTL before the walk queue and the retirement change, without the walk tests
-and the mixed random test.
+out-of-context unit figures use the parameters and file lists given in
+doc/physical.rst (the tag pipeline at 256 KiB, the trackers and the arbiter
+have no size parameter). Both slice sizes were synthesized with the
+hierarchical setting in `syn/config.mk`. The 256 KiB run used the RTL with
+the line tag and the partition victim read in P3, but before the walk queue,
+the retirement changes, the payload store and the port delay model of the
+current SDC. The coverage figures come from the instrumented `make test` of
+the CI run named in the table.
 
 The mutant table `dv/mutants/table.tsv` holds 36 deliberate one-line faults,
 drawn with shuf by `dv/mutants/draw.py`, half of them in control lines. M01 to
@@ -260,21 +277,21 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 
 | Issue | Reason |
 |---|---|
-| top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in |
+| top_mem_write_chain_order, top_fwd_stale_wbb | the two protocol-model counterexamples cannot be built at the ports of this design: a read that forwards from a draining WBB keeps its SF way until the WBB retires, so no back-invalidation can take the line meanwhile. The tests fail with "window not reached" and stay in. tb_trackers builds both states at the tracker file's own ports and checks the chain-order and tail-forward rules there, apart from the exact stale state of the second, which the tracker ports cannot build either (doc/verification.rst) |
+| top_ack_backpressure | the slice holds a CompAck presented during the initialization walk for the whole walk, but the test sees no transfer of it afterwards, on seeds 1 to 3. Under traffic the slice never holds ACK ready low, so the cover point comes only from this case. Whether the testbench's raw sender or the slice is at fault has not been found |
+| top_random_mix | seed 6 fails its own count (no allocation at a partition limit), because only one limit write runs while the cores run and it brings no partition to its limit. Seeds 1 to 3 pass, and seed 6 shows no data error. The range and set/way commands now run first in each turn of register actions, while the cores run |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush` in `top_tests.txt`), because it checks every snoop against its one-request model, which has no flush |
-| Timing | the full-size `make synth` ran on the RTL before the `sf_line_q` fix and has not been repeated. The 256 KiB run (`make -C syn synth SYNTH_SETS=256`) predates three later changes that were not synthesized: the walk queue (a compare of eight deferred slots in the P4 occupancy count of `nb_part`, fed by the decision of `nb_decide`), the retirement change of the trackers (the P1 squash now gates the retirement candidates) and the port delay model of the current SDC. Hold before clock-tree synthesis is -14.9 ps at BC, and nets are unbuffered until placement |
-| Cells at 256 KiB | the 256-set slice has 693,239 cells (`make -C syn synth SYNTH_SETS=256`), 17 times the 40,000 cells past which the layout may go unit by unit, and far above the 60,000 to 80,000 of the plan. The trackers hold 270,522 of them: the tracker table (141,528 cells, 22,240 flops, about 10,240 of them the atomic operands of all 80 records) and the 80-to-1 record select of the tracker glue (75,134 cells) are the largest parts. The egress hit FIFOs (four of 7,375 cells) and the atomic old-value store (16,833 cells) are held in flops. No reduction has been made |
-| Layout | the slice as a whole is not laid out. `make pnr` lays out the six units of `syn/units.txt`, of which nb_maint (on its RTL before the walk queue), nb_learn_regs, nb_regs and nb_learn pass every criterion. The nb_issue_arb layout was stopped soon after it started and nb_ingress was not reached. Out of context, nb_issue_arb has port-to-port paths that fail the 900 ps port budgets (see the measured results), so its layout is expected to miss setup on them. The units above 40,000 cells have no layout. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
+| Timing | `make synth` on the final RTL is recorded in doc/physical.rst with the RTL it ran on. The 256 KiB run (`make -C syn synth SYNTH_SETS=256`) predates the walk queue, the retirement changes, the payload store and the current port delay model, and was not repeated. Hold before CTS is negative at BC on many endpoints, and nets are unbuffered until placement |
+| Cells | the slice is far above the 60,000 to 80,000 cells of the layout plan at 256 KiB (693,239 cells in the last 256 KiB run, before the payload store). The payload store took the trackers from 268,751 to 187,509 cells out of context. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
+| Layout | the slice as a whole is not laid out. `syn/units.txt` lists every unit, and nb_scrub, nb_maint, nb_learn_regs, nb_regs and nb_learn pass every criterion (nb_maint on the RTL before the narrow tracker record, and nb_learn_regs, nb_regs and nb_learn on older RTL than today's). The nb_issue_arb layout was stopped in placement, and the nb_io_port layout in detailed routing, each after over an hour on the shared machine. The ingress, line buffers, egress, memory port, modify step, data bank and its staged RAM, tag pipeline and trackers have no layout. The tag pipeline and the trackers have no parameter that makes them smaller, so their lines in `syn/units.txt` are at full size and are not expected to route here. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty |
+| Gate level | `make gate` checks one routed unit (nb_learn_regs). `make gate-slice`, the X check of the synthesized 256 KiB slice in Icarus, ran out of memory while compiling on an earlier, larger netlist and was not run again, and no top-level test has run on a synthesized netlist |
 | Mutants | a fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. The runner retries a build killed by the kernel, but a C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed |
-| Formal | the SF holder rule is proved by k-induction. The line rule, and the limit of three held cycles on a retiring tracker, are checked only to 18 steps from reset, because `abc pdr` did not close the line rule in 30 minutes and k-induction fails on unreachable start states without chain invariants that are not written. The completion bound is proved in parts (the stage bounds by `abc pdr`, the step rules by k-induction), and their sum to `LIFE_MAX` = 160 cycles is argued by hand in doc/formal.rst, not checked by a tool. The whole-lifetime form is undecided, listed in `formal/known_issues.txt` and skipped in CI by `FORMAL_KNOWN=skip`. The snoop bound assumes plans with at most two target cores. A bounded run of the harness found that squashed lookups could hold a retiring tracker without limit, and the tracker file now lets it retire beside a squashed lookup |
-| Coverage | `make coverage` is not in CI, because it builds the top level again and reruns every test (about 30 minutes). Its line and branch figures are Verilator's. 10 of the 135 cover points of doc/verification.rst were never hit: an AXI write error (two points), an upstream protocol error, a set/way clean, an UpgradeGrant on a dirty LLC copy, a threshold shift above eight, a reset with memory and I/O busy, and backpressure held on ACK, on B and on the I/O AR channel. The reset points were sampled before their form that ignores the power-on reset, which has not been measured |
-| CI time | the whole `.ci/run` took 31 min 11 s on a clean clone with an empty HOME (lint 14 s, test 654 s, elab 20 s, mutants 1,026 s, formal 157 s), above the half hour the requirements aim at once the mutant, formal and coverage steps join. Coverage is left out of CI for that reason and takes about 30 minutes on its own |
+| Formal | the SF holder rule is proved by k-induction. The line rule, and the limit of three held cycles on a retiring tracker, are checked only to 18 steps from reset, now with about 65 chain invariants asserted beside them. Their k-induction (`trk_line_induction`) still ends in counterexamples to induction from unreachable states and is listed in `formal/known_issues.txt`. The completion bound is proved as stage bounds and step rules, and `trk_sum` checks their sum along every flow of the decision table (the longest flow is 149 cycles, under `LIFE_MAX` = 160), but which stages a flow takes is read off the RTL by hand. The whole-lifetime form (`trk_bound`) stays undecided and listed. The snoop bound assumes plans with at most two target cores |
+| Coverage | the line and branch figures are Verilator's. Cover points never hit, each with its reason in doc/verification.rst: `cp_dynamic_shift_above_eight` cannot be reached (S stays below 256 at every verdict, so n is at most 7 while E4 is not zero, and any n of 8 or more gives the same verdict), `cp_mem_b_backpressure_held` needs the slice to hold BREADY low, which it never does, and `cp_upgrade_grant_dirty` is reached only through a backdoor, because no port traffic leaves a dirty LLC copy beside a sharer |
+| CI time | see the measured results. The instrumented builds make every test a little slower, and `make coverage` then only merges the data |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does (sixteen cores halve), but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks the event classification only against counts at the ports |
-| Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred. top_walk_scrub_revisit fails with "window not reached": no scrub pass meets a busy way, so the scrubber's revisit is not exercised by any test |
+| Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
-| Top-level test windows | top_repass_after_insert and top_victim_ahead_of_waiter hit their windows in a few rounds of many; a timing change can move the windows and make them fail as "window not reached" |
-| Mixed random test | top_random_mix (cores, I/O writes with and without stash, partition changes, range and set/way commands on one hot line set) fails its own count on seeds 1 and 6, because the range and set/way commands come last in each round of register actions and the cores finish first, so the end-of-test flush comparison does not run. Both seeds pass every data check on the way. An earlier data mismatch on seed 6 (an atomic's old value) was a scoreboard fault: the atomic check did not allow for I/O writes of the line still waiting for their B, and the slice's value follows the specification. The test runs in `make test` on seed 6 as a known failure |
-| Seeds | the random tests run in CI on their listed seeds only. Outside CI, top_random_16core, top_random_hot and top_reset_under_traffic passed on seeds 2 to 15, top_amo_random, top_io_random and top_policy_hits on 2 to 14, the flush and partition-change tests on 2 to 5 and the directed race tests on 2 to 10, on a build before the walk queue and the retirement change |
+| Seeds | before a release every random top-level test must pass seeds 1 to 20. The sweep ran on the RTL before this release's changes and reached seeds 1 to 12 of seven tests, all passing apart from top_random_mix's known count (doc/verification.rst), and was not finished or repeated on the final RTL |
 | Power-on reset checks | the testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
-| Untested behaviour | no test injects an AXI write error or an upstream protocol error, and no test runs a set/way clean (only set/way clean-and-invalidate), so their cover points are unmet |
-| Gate level | `make gate` checks one routed unit. `make gate-slice`, the X check of the synthesized 256 KiB slice in Icarus, ran out of memory while compiling, and no top-level test has run on a synthesized netlist |
+| Error counts | the ingress reports one error event per cycle, so a REQ dropped for want of a credit in the cycle of a WB or SNPRSP framing error is counted once. The I/O port's error source holds one event, so two reserved atomics or reserved WB classes close together can lose a count |
