@@ -900,13 +900,12 @@ the requesting core, and "owner" is another core holding the line exclusively.
 Results
 -------
 
-The figures below come from ``make test JOBS=4`` followed by ``make coverage``
-on the RTL and tests of commit ``a677856``. Every test passed except the four
-listed in ``known_issues.txt`` (``top_fwd_stale_wbb``,
-``top_mem_write_chain_order``, ``top_walk_scrub_revisit`` and
-``top_random_mix`` on seed 6), which write no coverage data and are left out
-of the figures. The figures before the walk queue and the retirement change
-were 99.0% of lines, 97.5% of branches and 125 of 135 points.
+The figures below come from ``make test`` and ``make coverage`` in the CI run
+(``.ci/run``) on a clean clone of the final RTL and tests, with 96 tests
+passing and the four known failures of ``known_issues.txt``
+(``top_fwd_stale_wbb``, ``top_mem_write_chain_order``, ``top_random_mix`` on
+seed 6 and ``top_ack_backpressure``), which write no coverage data and are
+left out of the figures.
 
 .. list-table::
    :header-rows: 1
@@ -917,19 +916,19 @@ were 99.0% of lines, 97.5% of branches and 125 of 135 points.
      - Target
      - Status
    * - Lines of ``rtl/``
-     - 3,195 of 3,236 (98.7%)
+     - 3,305 of 3,342 (98.9%)
      - 90%
      - met
    * - Branches of ``rtl/``
-     - 1,172 of 1,204 (97.3%)
+     - 1,190 of 1,210 (98.3%)
      - 90%
      - met
    * - Cover points
-     - 124 of 135
+     - 134 of 136
      - all
      - unmet
 
-Eleven points were never hit. They stay declared.
+Two points were never hit. They stay declared.
 
 .. list-table::
    :header-rows: 1
@@ -937,66 +936,35 @@ Eleven points were never hit. They stay declared.
 
    * - Point
      - Reason
-   * - ``cp_error_logged_axi_write``, ``cp_memory_write_error``
-     - No test injects a ``bresp`` error, although the memory model can
-       (``mem_inject_write_error``)
-   * - ``cp_error_logged_protocol``
-     - No test sends a REQ without a credit, a reserved ``op`` or
-       ``amo_op``, a WB with a reserved class, a flit count that disagrees
-       with its header, or an unexpected SNPRSP or ACK
-   * - ``cp_setway_clean``
-     - The maintenance tests run set/way clean-invalidate but never set/way
-       clean
-   * - ``cp_upgrade_grant_dirty``
-     - No Upgrade from a sharer met a dirty LLC copy
    * - ``cp_dynamic_shift_above_eight``
-     - A shift of 9 or 10 needs S of at least 512 with E_c(4) of 1, which
-       the counters cannot reach (see below)
-   * - ``cp_reset_with_axi_burst_half_done``
-     - Hit before the reset points were rewritten to ignore the power-on
-       reset, and not hit in that form. Not analysed further.
-   * - ``cp_reset_with_memory_and_io_busy``
-     - ``top_r15_reset_axi_busy`` aims at this state, but in the clock before
-       its reset the port counts never showed memory reads, memory writes, I/O
-       reads and I/O writes all open. Not analysed further.
-   * - ``cp_ack_backpressure_held``, ``cp_mem_b_backpressure_held``
-     - The slice never held ACK ready or B ready low for two cycles with a
-       transfer waiting. The specification allows it but does not require it.
-   * - ``cp_io_ar_backpressure_held``
-     - No test held an I/O AR for two cycles with ``arready`` low. Not
-       analysed further.
+     - Cannot be reached (see below)
+   * - ``cp_mem_b_backpressure_held``
+     - The slice never held BREADY low for two cycles with a B waiting.
+       The specification allows it but does not require it.
+       ``top_mem_b_backpressure`` holds B back in the memory model for over
+       21,000 cycles with the slice at its write cap, and the slice keeps
+       BREADY high throughout.
 
-Since this run, ``top_maint_setway_clean`` runs set/way clean and
-``top_upgrade_grant_dirty`` reaches an UpgradeGrant on a dirty LLC copy.
-``make coverage`` has not been run again, so the table above still lists
-both points. The dirty copy beside a sharer is set up through the backdoor,
-because no port traffic leads to it. Every flow that makes an LLC copy dirty
-(WriteBack, back-invalidation data, atomic, I/O write) leaves the line with
-no holder, the first reader then gets E or M and the copy turns clean, and
-the copy of a line with an owner is clean. Sharers come only from an owner,
-so they never meet a dirty copy.
+``cp_dynamic_shift_above_eight`` cannot be hit. Every sample eviction adds one
+to exactly one E counter, and the counters halve every 128 sample evictions,
+so S stays below 256 at every verdict and n is at most 7 whenever E_c(4) is
+not zero. Any n of 8 or more also gives the same verdict, because no E
+counter exceeds 255. ``top_learn_shift_limit`` checks the verdicts at n = 8
+instead, in both modes.
 
-``cp_dynamic_shift_above_eight`` cannot be hit at the ports. Every sample
-eviction adds one to exactly one E counter, and the counters halve every 128
-sample evictions, so S stays below 256 at every verdict and n is at most 7
-whenever E_c(4) is not zero. Any n of 8 or more also gives the same verdict,
-because no E counter exceeds 255. ``top_learn_shift_limit`` checks the
-verdicts at n = 8 instead, in both modes.
+``cp_upgrade_grant_dirty`` is hit only by ``top_upgrade_grant_dirty``, which
+sets the dirty bit of an LLC copy beside a sharer through the backdoor,
+because no port traffic leads to that state. Every flow that makes an LLC copy
+dirty (WriteBack, back-invalidation data, atomic, I/O write) leaves the line
+with no holder, the first reader then gets E or M and the copy turns clean,
+and the copy of a line with an owner is clean. Sharers come only from an
+owner, so they never meet a dirty copy.
 
-The tests of the memory-port and protocol errors, the reset of busy ports
-and the held backpressure were added after this run, and ``make coverage``
-has not been run with them, so the figures above are unchanged. They aim at
-six of the ten points: ``cp_memory_write_error`` and
-``cp_error_logged_axi_write`` (``top_axi_errors``),
-``cp_error_logged_protocol`` (``top_protocol_errors``),
-``cp_reset_with_memory_and_io_busy`` (``top_r15_reset_axi_busy`` and
-``top_reset_ports_first_cycle``), ``cp_ack_backpressure_held``
-(``top_ack_backpressure``) and ``cp_io_ar_backpressure_held``
-(``top_io_ar_backpressure``). ``cp_mem_b_backpressure_held`` needs the slice
-itself to hold BREADY low, which ``top_mem_b_backpressure`` counts but does
-not require. On its seeds 1 to 3 the memory held B back for over 21,000
-cycles with the slice at its write cap, and the slice never held BREADY low,
-so the point stays unmet.
+``cp_ack_backpressure_held`` is hit only by ``top_reset_ports_first_cycle``,
+which presents a CompAck during the initialization walk that the slice holds
+until the walk ends. Under traffic the slice never holds ACK ready low.
+``top_ack_backpressure`` aims at the same hold and fails (see
+``known_issues.txt``), so its data is left out.
 
-The reset points were sampled in their form ``(rst_n && ...) ##1 !rst_n``,
-so the power-on reset no longer hits them.
+The reset points are sampled in their form ``(rst_n && ...) ##1 !rst_n``, so
+the power-on reset does not hit them.
