@@ -200,8 +200,9 @@ Project targets
 =================  ==========================================================
 Target             Outcome
 =================  ==========================================================
-``make synth``     finished in 40 to 48 minutes with ``NUM_CORES=4`` and
-                   ``SYNTH_HIERARCHICAL=1``, peaking at 4.9 GB. See the
+``make synth``     finished in 40 to 81 minutes with ``NUM_CORES=4`` and
+                   ``SYNTH_HIERARCHICAL=1``, peaking at 4.9 GB, the longer
+                   times on a machine busy with simulation builds. See the
                    full-size slice below. An earlier run on a machine loaded
                    with simulation builds took about seven hours, and a flat
                    run sat in ABC technology mapping for hours, because ABC
@@ -248,6 +249,13 @@ The table gives the runs in order, each on the RTL named.
      - 278.2 (port), 393.3 (register)
      - 0
      - 40 min
+   * - payload store, nb_decide_special, P0 arbiter change
+     - 791,026
+     - 91,595
+     - 736
+     - 312.8 (port), 357.6 (register)
+     - 0
+     - 81 min (machine loaded)
 
 In the first run every failing endpoint was a flop of ``sf_line_q`` in
 ``u_maint``. That register sat in an asynchronous-reset block without a reset
@@ -270,28 +278,36 @@ worst path is the port path from ``l2_slice_snprsp_msg`` to
 BC, with 74,817 endpoints short at BC, which the layout's hold repair is
 there to fix.
 
-The unit table below is from the third run.
+The fourth run has the payload store of the tracker file, the split of
+``nb_decide`` and the P0 arbiter change. It has no failing endpoint either.
+Its worst register path again runs from the P1 CAM line to the successor flags
+(``pipe_trk_cam_line_p1`` to ``u_trk/u_table/succ``), now with 357.6 ps to
+spare, and its worst path is the same port path as before. The error-log
+fixes and the copy of the synchronized reset that feeds the register ports
+came after it. Hold before CTS is 0.6 ps at WC and -22.9 ps at BC.
 
-================  =========  ========  ======
-Unit              Cells      Flops     Macros
-================  =========  ========  ======
-u_trk             271,023    24,535    0
-u_data_array      241,949    27,664    512
-u_tag_pipe        113,572    8,231     192
-u_modify          45,223     6,033     0
-u_mem_port        43,242     7,119     0
-u_egress          41,496     8,275     0
-u_line_buf        34,594     2,915     16
-u_ingress         29,601     6,464     0
-u_io              24,822     3,604     13
-u_arb             16,201     40        0
-u_learn           10,981     1,484     0
-u_regs            9,928      1,096     0
-u_maint           5,765      1,115     0
-u_learn_regs      4,603      711       0
-u_scrub           50         50        0
-top and others    426        2         0
-================  =========  ========  ======
+The unit table below is from the fourth run, with the third beside it.
+
+================  =========  ========  ======  ===========
+Unit              Cells      Flops     Macros  Third run
+================  =========  ========  ======  ===========
+u_data_array      241,687    27,664    512     241,949
+u_trk             190,282    17,319    0       271,023
+u_tag_pipe        112,802    7,685     192     113,572
+u_mem_port        43,330     7,119     0       43,242
+u_egress          41,510     8,275     0       41,496
+u_modify          33,377     6,036     3       45,223
+u_line_buf        33,010     2,915     16      34,594
+u_ingress         30,112     6,464     0       29,601
+u_io              20,316     3,604     13      24,822
+u_arb             11,971     56        0       16,201
+u_learn           10,930     1,484     0       10,981
+u_regs            9,983      1,096     0       9,928
+u_maint           6,014      1,115     0       5,765
+u_learn_regs      4,603      711       0       4,603
+u_scrub           50         50        0       50
+top and others    1,049      2         0       426
+================  =========  ========  ======  ===========
 
 The 256 KiB slice
 -----------------

@@ -150,7 +150,7 @@ poisoned copy must be dropped by the flush, leaving memory with the good
 data. A dirty way lost to a tag double-bit error leaves memory with the
 older value.
 
-`make synth` times the full-size slice in about 40 minutes (see the
+`make synth` times the full-size slice in 40 to 80 minutes (see the
 measured results). `make pnr` lays out units, because the slice is far past
 the size that routes here. `syn/units.txt` lists every unit of the slice,
 and six of them have a passing layout so far.
@@ -183,10 +183,10 @@ release criteria are not met today:
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states in 56 s, nb_pipe 1,024,720 states in 52 s, no error | `make model` |
-| `make lint test elab` on a clean clone, eight cores, empty HOME | ten minutes | 688 s (lint 14 s, test 654 s with 85 passed and the 4 known failures, elab 20 s) | `.ci/run` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), none open, 1,026 s | `make mutants` (in `.ci/run`) |
-| Setup at WC before placement, full size, RTL before the `sf_line_q` fix | no negative slack | -185,859.0 ps on the 504 `sf_line_q` endpoints of the maintenance engine (reset reached their data pins), +166.5 ps on every other path, ports +230.3 ps | `make synth` |
-| Cells and macros, full size | see doc/physical.rst | 879,731 cells, 97,178 flops, 733 macros | `make synth` |
+| `.ci/run` on a clean clone, eight cores, empty HOME | ten minutes for `make lint test elab`, half an hour in all | 39 min 18 s in all (lint 16 s, test 1,243 s with 96 passed and the 4 known failures, coverage 7 s, elab 16 s, mutants 999 s, formal 77 s), on a machine running two full-size syntheses beside it | `.ci/run` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), none open, 1,000 s | `make mutants` (in `.ci/run`) |
+| Setup at WC before placement, full size, with the payload store, nb_decide_special and the P0 arbiter change | no negative slack | +312.8 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +357.6 ps (P1 CAM line to the tracker table's successor flags); hold before CTS +0.6 ps at WC, -22.9 ps at BC. The first run of this work failed by 15.0 ps on 154 endpoints through the retirement pick, fixed in the RTL | `make synth` (81 min) |
+| Cells and macros, full size | see doc/physical.rst | 791,026 cells (trackers 190,282), 91,595 flops, 736 macros; 893,476 cells before the payload store | `make synth` |
 | Setup at WC before placement, 256 KiB slice, with the line tag of bank requests and the partition victim read in P3 | no negative slack | +268.9 ps, no failing endpoint (P4 partition event to the tracker table's successor flags), ports +269.8 ps; hold before CTS +0.6 ps at WC, -14.9 ps at BC | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, against the layout plan's 40,000-cell threshold | see doc/physical.rst | 693,239 cells (trackers 270,522), 82,513 flops, 165 macros | `make -C syn synth SYNTH_SETS=256` |
 | Unit layouts at 3.0 ns, 256 KiB parameters | every net routed, no DRC, no negative setup or hold at WC and BC | nb_scrub: 424 nets routed, 0 DRC, setup +1,659.2 ps, hold +14.3 ps (WC) and +4.8 ps (BC). nb_maint (walk queue, before the narrow tracker record): 7,834 nets routed, 0 DRC, setup +866.9 ps, hold +8.9 ps and +3.7 ps. nb_learn_regs: 5,727 nets routed, 0 DRC, setup +1,030.8 ps, hold +16.6 ps and +5.3 ps. nb_regs: 12,858 nets routed, 0 DRC, setup +186.6 ps, hold +30.1 ps and +11.6 ps. nb_learn: 11,956 nets routed, 0 DRC, setup +491.6 ps, hold +5.7 ps and +1.6 ps. The other units of `syn/units.txt` have no result | `make pnr` (one unit at a time) |
@@ -225,7 +225,7 @@ of `make test` when it was made from the same sources and flags, and recompile
 only the C++ files their fault changes. A build killed by a signal is started
 again, and a build error or time-out is never a kill. The outcomes below are
 those of `make mutants` in `.ci/run` on a clean clone (36 rows: 33 killed, 1
-equivalent, 2 waived, 1,026 s). The result column of the table was written
+equivalent, 2 waived, 1,000 s). The result column of the table was written
 with `run.py --record-from` from an earlier run on a loaded machine, which gave
 the same outcome for every row.
 
@@ -288,7 +288,7 @@ in `dv/tests/cases/known_issues.txt`; the runner reports them as KNOWN-FAIL.
 | Mutants | a fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. The runner retries a build killed by the kernel, but a C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed |
 | Formal | the SF holder rule is proved by k-induction. The line rule, and the limit of three held cycles on a retiring tracker, are checked only to 18 steps from reset, now with about 65 chain invariants asserted beside them. Their k-induction (`trk_line_induction`) still ends in counterexamples to induction from unreachable states and is listed in `formal/known_issues.txt`. The completion bound is proved as stage bounds and step rules, and `trk_sum` checks their sum along every flow of the decision table (the longest flow is 149 cycles, under `LIFE_MAX` = 160), but which stages a flow takes is read off the RTL by hand. The whole-lifetime form (`trk_bound`) stays undecided and listed. The snoop bound assumes plans with at most two target cores |
 | Coverage | the line and branch figures are Verilator's. Cover points never hit, each with its reason in doc/verification.rst: `cp_dynamic_shift_above_eight` cannot be reached (S stays below 256 at every verdict, so n is at most 7 while E4 is not zero, and any n of 8 or more gives the same verdict), `cp_mem_b_backpressure_held` needs the slice to hold BREADY low, which it never does, and `cp_upgrade_grant_dirty` is reached only through a backdoor, because no port traffic leaves a dirty LLC copy beside a sharer. `cp_ack_backpressure_held` comes only from a CompAck presented during the initialization walk |
-| CI time | see the measured results. The instrumented builds make every test a little slower, and `make coverage` then only merges the data |
+| CI time | the whole `.ci/run` took 39 min 18 s on a clean clone (lint 16 s, test 1,243 s, coverage 7 s, elab 16 s, mutants 999 s, formal 77 s), above the half hour the requirements aim at. That run shared the machine with two full-size syntheses, so the figure is high, but it was not measured on a free machine |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does (sixteen cores halve), but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks the event classification only against counts at the ports |
 | Reclaim and flush walks | a way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, only top-level tests and its assertions, and no test saw an SF set deferred |
 | I/O issue rate | the I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
