@@ -256,6 +256,13 @@ The table gives the runs in order, each on the RTL named.
      - 312.8 (port), 357.6 (register)
      - 0
      - 81 min (machine loaded)
+   * - error-log fixes, APB answered from a copy of the synchronized reset
+     - 776,477
+     - 91,509
+     - 736
+     - -162,832.3
+     - 1,894
+     - 49 min
 
 In the first run every failing endpoint was a flop of ``sf_line_q`` in
 ``u_maint``. That register sat in an asynchronous-reset block without a reset
@@ -285,6 +292,20 @@ Its worst register path again runs from the P1 CAM line to the successor flags
 spare, and its worst path is the same port path as before. The error-log
 fixes and the copy of the synchronized reset that feeds the register ports
 came after it. Hold before CTS is 0.6 ps at WC and -22.9 ps at BC.
+
+The fifth run, on the final RTL, fails 1,894 endpoints by up to
+162,832.3 ps, all of them in ``u_learn_regs``, ``u_regs`` and ``u_maint`` or
+on ports, and all starting at the flop that gates the APB answer. That flop is
+a copy of the synchronizer's second stage, kept in an instance of its own so
+that it drives only the register ports. Synthesis flattened the two small
+instances into ``u_rst_sync`` and merged the identical flops, so the gate hangs
+on the clear net of every flop in the slice, which is unbuffered before
+placement (the same effect as ``sf_line_q`` in the first run). The fix is to
+give each register unit a flop of its own, cleared by the raw reset and loaded
+from the synchronizer's first stage, inside a module that synthesis keeps. It
+has not been made or synthesized. Apart from those endpoints the fifth run is
+expected to match the fourth, whose RTL differs only in the error log and
+that gate.
 
 The unit table below is from the fourth run, with the third beside it.
 
