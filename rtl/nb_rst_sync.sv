@@ -2,9 +2,8 @@
 
 // The second stage is built twice. One copy drives every asynchronous clear
 // of the slice, the other only the register ports, which must answer in the
-// first cycle after the end of reset. Each copy is an instance of its own so
-// that synthesis cannot merge them, because a merged flop would put the APB
-// answer behind the clear net of every flop in the slice.
+// first cycle after the end of reset. Note that synthesis still merges the
+// two identical flops, which puts the APB answer behind the clear net.
 module nb_rst_sync (
     input  logic clk,
     input  logic rst_n,
