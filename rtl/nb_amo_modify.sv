@@ -1,8 +1,9 @@
 // Modify step of atomics and I/O writes on an MSHR line buffer
 //
 // Once an MSHR has gathered its old line, it asks for this step. We read the
-// beat that holds an atomic's word, or both beats of an I/O write, run them
-// through the ALU pipeline and write them back, then report the MSHR done. An
+// beat that holds an atomic's word, or both beats of an I/O write or of an
+// atomic whose data must be poisoned, run them through the ALU pipeline and
+// write them back, then report the MSHR done. An
 // atomic's old value goes to a small RAM by MSHR number, and the egress read
 // of that MSHR's one-beat DAT is served from there instead of the line.
 
@@ -132,9 +133,19 @@ module nb_amo_modify
   // A write of the whole line gathered nothing, so its buffer is not read
   logic slot_full;
 
-  assign slot_full  = (slot_req.kind == NB_MOD_MERGE) && slot_req.full;
-  assign issue_beat = (slot_req.kind == NB_MOD_MERGE) ? merge_beat_q : slot_req.beat;
-  assign issue_last = (slot_req.kind == NB_MOD_ATOMIC) || merge_beat_q;
+  // An atomic under a damaged mark (force_poison) must leave poison on both
+  // beats of the line, so it reads both: the other beat first, passed through
+  // as a merge with no written bytes, then the word's beat. merge_beat_q
+  // counts the beats of every two-beat request.
+  logic slot_two_beat;
+  logic issue_atomic;
+
+  assign slot_full     = (slot_req.kind == NB_MOD_MERGE) && slot_req.full;
+  assign slot_two_beat = (slot_req.kind == NB_MOD_MERGE) || slot_req.force_poison;
+  assign issue_beat    = (slot_req.kind == NB_MOD_MERGE) ? merge_beat_q :
+                         (slot_req.beat ^ (slot_req.force_poison && !merge_beat_q));
+  assign issue_last    = !slot_two_beat || merge_beat_q;
+  assign issue_atomic  = (slot_req.kind == NB_MOD_ATOMIC) && issue_last;
 
   assign alu_lb_rd_valid = slot_valid && !slot_full && (held_q != CountW'(FifoDepth));
   assign alu_lb_rd = '{trk: slot_id, beat: issue_beat};
@@ -150,7 +161,7 @@ module nb_amo_modify
       merge_beat_q <= 1'b0;
       held_q       <= '0;
     end else begin
-      if (issue_grant && (slot_req.kind == NB_MOD_MERGE)) begin
+      if (issue_grant && slot_two_beat) begin
         merge_beat_q <= !merge_beat_q;
       end
       if (issue_grant != out_pop) begin
@@ -181,7 +192,7 @@ module nb_amo_modify
           trk: slot_id,
           beat: issue_beat,
           last: issue_last,
-          atomic: slot_req.kind == NB_MOD_ATOMIC
+          atomic: issue_atomic
       };
       read_req_q <= slot_req;
     end
@@ -210,7 +221,13 @@ module nb_amo_modify
   end
 
   // Merged beats ride through the ALU with the reserved operation, which puts
-  // the old word back, so both kinds share one latency and one order
+  // the old word back, so both kinds share one latency and one order. The
+  // other beat of an atomic under a damaged mark takes the same way, with its
+  // data as read and the forced poison.
+  logic read_atomic_kind;
+
+  assign read_atomic_kind = read_req_q.kind == NB_MOD_ATOMIC;
+
   always_comb begin
     alu_args    = operands;
     alu_args.op = read_tag_q.atomic ? operands.op : nb_amo_op_e'(3'd7);
@@ -225,8 +242,8 @@ module nb_amo_modify
       .clk       (clk),
       .rst_n     (rst_n),
       .in_valid  (read_valid_q),
-      .in_beat   (read_tag_q.atomic ? lb_alu_rdata.data : merged_data),
-      .in_poison (read_tag_q.atomic ? old_poison : merged_poison),
+      .in_beat   (read_atomic_kind ? lb_alu_rdata.data : merged_data),
+      .in_poison (read_atomic_kind ? old_poison : merged_poison),
       .in_args   (alu_args),
       .out_valid (alu_out_valid),
       .out_beat  (alu_out_beat),
