@@ -197,7 +197,16 @@ module nb_issue_arb
   for (genvar trk = 0; trk < NB_TRACKERS; trk++) begin : g_trk_ready
     nb_bank_t bank;
     assign bank = nb_bank_of(trk_arb_pass[trk].line);
-    assign trk_spare_need[trk] = op_needs_spare(trk_arb_pass[trk].op);
+    // A WBB's data pass is a back-invalidation, which places its line only in
+    // place, in an invalid way or in memory. It must not wait for a spare,
+    // because the spares it would wait for can be held by WBBs whose own
+    // passes wait behind it.
+    if (trk < NB_MSHRS) begin : g_mshr
+      assign trk_spare_need[trk] = op_needs_spare(trk_arb_pass[trk].op);
+    end else begin : g_wbb
+      assign trk_spare_need[trk] = op_needs_spare(trk_arb_pass[trk].op) &&
+                                   (trk_arb_pass[trk].op != NB_OP_DATA_WRITE);
+    end
     assign trk_ready[trk] = trk_arb_pass_req[trk] && bank_open[bank] &&
                             (!op_is_read(trk_arb_pass[trk].op) || egr_open[bank]) &&
                             (!trk_spare_need[trk] || trk_arb_spare_avail);
