@@ -778,6 +778,25 @@ Errors
      - An atomic on beat 0 of a line whose dirty LLC copy a tag double-bit
        error dropped. Both beats of the line it places must carry poison.
        Fails today (design review row M1), listed in ``known_issues.txt``
+   * - ``top_amo_mark_beat1``
+     - A 64-bit ``NB_AMO_ADD`` at byte 40 misses in a set with an LLC
+       damaged mark. Its DAT must be poisoned, the placed line must hold the
+       poison pattern in both beats, and a hit on beat 0 must return poison
+   * - ``top_amo_sf_mark_hit``
+     - An atomic on a line that sits clean in the LLC with no SF entry, in
+       an SF set with a damaged mark. It must hit (no memory read), return
+       a poisoned DAT and leave both beats poisoned, which reads after the
+       marks are cleared must see
+   * - ``top_amo_mark_32bit``
+     - 32-bit ``NB_AMO_SWAP``, and ``NB_AMO_CAS`` with a matching and a
+       mismatching compare value, each missing in a set with an LLC damaged
+       mark. Each DAT must be poisoned and each placed line poisoned in both
+       beats
+   * - ``top_amo_mark_flush``, ``top_amo_mark_evict``
+     - The line that an atomic placed under an LLC damaged mark leaves the
+       LLC by a full flush, or as the victim of clean WriteBacks into its
+       set. Its one memory write must carry ``wuser`` on both W beats, and
+       the next read must come back poisoned from memory
    * - ``top_uc5_error_injection``
      - Errors injected in every array under sixteen cores, corrected or
        poisoned, counted once, with the first-error record
@@ -810,6 +829,13 @@ Errors
        ``last`` disagrees with the header, unexpected snoop answers and
        CompAcks, and REQs without a credit. Points
        ``cp_error_logged_protocol`` and ``cp_request_error_answer``
+
+The scoreboard does not model damaged marks. When an atomic comes back
+poisoned it poisons only the beat of the word in its record of the line, so
+the tests of atomics under a mark name both beats through
+``scoreboard_add_poison`` once they have found both beats poisoned in the
+data array. The final flush comparison then expects the line poisoned in
+memory.
 
 Unit testbench: ``tb_data_array``.
 

@@ -35,3 +35,8 @@
 `include "top_io_ar_backpressure.svh"
 `include "top_snprsp_accept_bound.svh"
 `include "top_amo_damaged_mark.svh"
+`include "top_amo_mark_beat1.svh"
+`include "top_amo_sf_mark_hit.svh"
+`include "top_amo_mark_32bit.svh"
+`include "top_amo_mark_flush.svh"
+`include "top_amo_mark_evict.svh"
