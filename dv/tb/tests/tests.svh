@@ -35,3 +35,5 @@
 `include "top_io_ar_backpressure.svh"
 `include "top_snprsp_accept_bound.svh"
 `include "top_amo_damaged_mark.svh"
+`include "top_wbb_spare_deadlock.svh"
+`include "top_ingress_error_same_cycle.svh"
