@@ -40,3 +40,5 @@
 `include "top_amo_mark_32bit.svh"
 `include "top_amo_mark_flush.svh"
 `include "top_amo_mark_evict.svh"
+`include "top_wbb_spare_deadlock.svh"
+`include "top_ingress_error_same_cycle.svh"
