@@ -58,6 +58,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # nb_scrub (722 pins, 304 cells) had room for 524 pins, and that of
 # nb_issue_arb (7,704 pins, 12,300 cells) for 2,556 (see the parts below).
 NB_UTILIZATION_nb_scrub     = 10
+# The line buffers' 16 macros leave narrow channels at 40%, where global
+# routing kept 59 overflows
+NB_UTILIZATION_nb_line_buf  = 30
 ifneq ($(NB_UTILIZATION_$(NB_TOP)),)
 export CORE_UTILIZATION ?= $(NB_UTILIZATION_$(NB_TOP))
 endif
@@ -118,11 +121,12 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export PRE_IO_PLACEMENT_TCL = $(NB_ROOT)/syn/clock_pin.tcl
 endif
 
-# Hold repair of the parts keeps 20 ps in hand. The removal checks of rst_n
-# in nb_trk_errors passed the repair after CTS and global routing and failed
-# by 2.7 ps at BC after detailed routing.
+# Hold repair of the parts and of the I/O port keeps 20 ps in hand. The
+# removal checks of rst_n in nb_trk_errors passed the repair after CTS and
+# global routing and failed by 2.7 ps at BC after detailed routing, and so did
+# the write data of the I/O port's staging macros (2.9 ps).
 NB_PARTS = nb_trk_errors nb_trk_alloc nb_trk_req_store nb_tag_lookup nb_part nb_decide \
            nb_trk_cam nb_trk_table nb_snoop_engine nb_trk_complete
-ifneq ($(filter $(NB_TOP),$(NB_PARTS)),)
+ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port),)
 export HOLD_SLACK_MARGIN = 20
 endif
