@@ -104,7 +104,11 @@ module nb_part
   logic               at_same_q;
   logic               at_plus_one_q;
 
-  assign count_p3   = CountW'(count_q[p3_part]);
+  // A recount commit replaces the count at this edge, and the value it takes
+  // already holds the committing event
+  nb_part_count_t shadow_next[NB_PARTS];
+
+  assign count_p3   = recount_commit ? CountW'(shadow_next[p3_part]) : CountW'(count_q[p3_part]);
   assign commit_inc = event_q.inc && (event_q.inc_part == p3_part);
   assign commit_dec = event_q.dec && (event_q.dec_part == p3_part);
 
@@ -116,7 +120,11 @@ module nb_part
   // change and a the change of the pass ahead (-1, 0 or +1)
   always_ff @(posedge clk) begin
     if (p3_valid) begin
-      if (commit_inc && !commit_dec) begin
+      if (recount_commit) begin
+        at_less_one_q <= ge[3];
+        at_same_q     <= ge[2];
+        at_plus_one_q <= ge[1];
+      end else if (commit_inc && !commit_dec) begin
         at_less_one_q <= ge[2];
         at_same_q     <= ge[1];
         at_plus_one_q <= ge[0];
@@ -338,13 +346,12 @@ module nb_part
     logic           shrink;
     logic           shadow_grow;
     logic           shadow_shrink;
-    nb_part_count_t shadow_next;
     assign grow   = event_q.inc && (event_q.inc_part == nb_part_t'(part));
     assign shrink = event_q.dec && (event_q.dec_part == nb_part_t'(part));
     assign shadow_grow   = shadow_event_q.inc && (shadow_event_q.inc_part == nb_part_t'(part));
     assign shadow_shrink = shadow_event_q.dec && (shadow_event_q.dec_part == nb_part_t'(part));
-    assign shadow_next   = shadow_q[part] + nb_part_count_t'(shadow_grow) -
-                           nb_part_count_t'(shadow_shrink);
+    assign shadow_next[part] = shadow_q[part] + nb_part_count_t'(shadow_grow) -
+                               nb_part_count_t'(shadow_shrink);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -352,11 +359,11 @@ module nb_part
         shadow_q[part]        <= '0;
       end else begin
         if (recount_commit) begin
-          count_q[part] <= shadow_next;
+          count_q[part] <= shadow_next[part];
         end else if (grow != shrink) begin
           count_q[part] <= grow ? count_q[part] + 1'b1 : count_q[part] - 1'b1;
         end
-        shadow_q[part]        <= recount_start ? '0 : shadow_next;
+        shadow_q[part]        <= recount_start ? '0 : shadow_next[part];
       end
     end
 
