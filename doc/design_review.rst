@@ -10,7 +10,12 @@ changes to the architecture, rows T1 to T5 from a review of the payload
 store of the tracker file (see the microarchitecture), and rows L1 to L3 from
 a review of the rotating write priority of the line buffers. Row P1 comes
 from a reading of the RTL of the memory port and the I/O port, and row M1
-from a reading of the RTL of the modify step and the egress. Each row
+from a reading of the RTL of the modify step and the egress. Rows A1 and A2
+come from a reading of the RTL of the ingress and the P0 arbiter, and rows Q1
+and Q2 from a reading of the tag pipeline's plan logic. A reading of the line
+buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
+``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
+``nb_ram_sp_staged``) found no fault. Each row
 gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it.
 
@@ -372,19 +377,78 @@ failing test stays in ``make test`` and is listed in
        prevent. A partial I/O write under the same mark poisons both beats,
        because both go through the merge.
      - Serious
-     - None in this release, because the RTL is frozen. In
-       ``nb_amo_modify``, an atomic whose slot has ``force_poison`` set
-       should read and write back both beats, as a merge with no written
-       bytes does, with the ALU and the old-value write acting on the word's
-       beat only. The other beat then keeps its data and takes the poison.
-     - ``top_amo_damaged_mark`` runs the example above and fails, listed in
-       ``dv/tests/cases/known_issues.txt``: the atomic allocates X in way 0,
-       and the read of bytes 32 to 39 then returns the old memory value
-       without poison. ``nb_amo_modify`` has no unit testbench. A bench of
-       it alone, with a line-buffer model, outside the repository, left the
-       beat without the word as it was read, with no poison from the mark,
-       in every atomic with ``force_poison`` (20 a seed, seeds 1 to 5), and
-       its DAT carried the poison.
+     - In ``nb_amo_modify``, an atomic whose slot has ``force_poison`` set
+       reads and writes back both beats. The beat without the word goes
+       first, through the ALU with the reserved operation as a merge with no
+       written bytes does, and takes the forced poison. The word's beat
+       follows as the atomic and is the last write of the MSHR.
+     - ``top_amo_damaged_mark`` runs the example above. ``top_amo_mark_beat1``
+       (word in beat 1), ``top_amo_sf_mark_hit`` (SF mark, LLC hit),
+       ``top_amo_mark_32bit`` (32-bit SWAP and CAS), ``top_amo_mark_flush``
+       and ``top_amo_mark_evict`` (the line leaves for memory with
+       ``wuser`` on both beats) cover the other cases. All six pass, and
+       all six failed at the beat without the word on the RTL before the fix
+       (seeds 1 to 3 each).
+   * - A1
+     - The arbiter asked a spare WBB for every pass that might leave a
+       victim, the data pass of a WBB included. Intake stops with 4 WBBs
+       free, and four reads that each take a spare and turn it into a
+       back-invalidation use those up. For example, 28 WriteBacks from cores
+       0 and 1 link behind reads whose snoops wait at a held SNP port, and
+       four reads of core 3 back-invalidate dirty lines of core 2. Once the
+       port is free, the 28 WriteBacks and the 4 back-invalidations all ask
+       for passes that need a spare, no WBB is free, and none of them can
+       retire to free one. No WbAck is ever sent, and core reads and I/O
+       operations, which need a spare too, stop as well.
+     - Serious
+     - The data pass of a WBB is always a back-invalidation, which writes
+       its line in place, into an invalid way or to memory and never leaves
+       a victim. ``nb_issue_arb`` therefore asks no spare for it, so every
+       WBB made from a spare retires without one and the four reserved WBBs
+       come back.
+     - ``top_wbb_spare_deadlock`` builds the example, checks that every WBB
+       is busy (cycle 3,811 at seed 1) and needs every WbAck and the final
+       memory compare. It passes, and it failed before the fix with no WbAck
+       in 3,000 cycles.
+   * - A2
+     - The ingress sends one protocol error event a cycle for a REQ beyond
+       its credits, a WB flit with a wrong ``last`` and an SNPRSP flit with a
+       wrong ``last``. When two meet in one cycle, ``NB_ERR_PROTOCOL`` rises
+       by one instead of two.
+     - Minor
+     - None in this release. As for row P1, the register block would take
+       the three ingress sources as separate inputs, and it already counts
+       every source of a cycle. The fix changes ``nb_ingress``, ``nb_regs``
+       and the slice's wiring, whose layouts would have to be made again.
+     - ``top_ingress_error_same_cycle`` makes two such cycles among six
+       notices and two dropped REQs and fails (the counter rises by 6
+       against 8), listed in ``dv/tests/cases/known_issues.txt``.
+   * - Q1
+     - A fill whose pass is in P3 in the cycle of a recount commit took its
+       partition limit test from the count before the recount. For example,
+       partition 1 has a limit of 4 and a count of 4 while a tag double-bit
+       error has dropped one of its lines. A reclaim walk recounts 3, and a
+       WriteBack of partition 1 in P3 at the commit is still treated as at
+       its limit, so it replaces one of its own lines (or bypasses) instead
+       of taking the invalid way. The count is only ever too high, so a
+       partition never passes its limit this way.
+     - Serious (a victim choice other than the specification's)
+     - ``nb_part`` compares a pass in P3 at a commit against the value the
+       count takes at that edge, which already holds the committing event.
+     - Unit testbench ``tb_part_limit`` places fills one and two cycles after
+       a recount commit and checks each limit test against the occupancy of
+       the specification. It passes, and it failed before the fix.
+       ``tb_part`` passes too.
+   * - Q2
+     - A read, atomic or I/O read that misses in an LLC set with a damaged
+       mark and has an owner falls back to memory without poison if the
+       owner answers without data.
+     - Minor
+     - None. An owner that follows the L2 rules of the interface always
+       answers with data, and the LLC copy under an owner is clean, so memory
+       is current. A plan flag that poisons the memory fallback would close
+       it.
+     - No test, because the case needs an L2 that breaks the rules.
 
 Testbench faults
 ================

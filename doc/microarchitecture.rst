@@ -85,7 +85,10 @@ free list so that two allocators never pick the same tracker in one cycle:
   for any operation that may need one in P4 (a dirty LLC victim or a
   back-invalidation). P4 either turns the spare into a live tracker
   (``pipe_trk_alloc_p4``) or frees it (``pipe_trk_spare_free_p4``). A squash in
-  P1 frees it too.
+  P1 frees it too. The data pass of a WBB takes no spare, because it is a
+  back-invalidation, which never leaves a victim. Every WBB made from a spare
+  can then retire without another spare, so the four WBBs that intake leaves
+  free always come back, even when every WriteBack waits for a spare.
 
 Hazard CAM and chains
 ~~~~~~~~~~~~~~~~~~~~~
@@ -976,7 +979,9 @@ way from the first pass (on a hit) until the data pass has queued its write,
 so no victim choice or set/way walk can take it in between.
 
 The modify step takes one MSHR at a time from a round-robin slot and reads
-the beat that holds an atomic's word, or both beats of an I/O write. The slot
+the beat that holds an atomic's word, or both beats of an I/O write. An
+atomic under a damaged mark (``force_poison``) reads both beats too, the
+other beat first as a merge with no written bytes, so both leave poisoned. The slot
 holds the MSHR's 9-bit control (``nb_mod_ctl_t``), and its load reads the
 atomic's operation and operands from the operand store
 (``u_modify.u_operand_ram``) in time for ALU stage 1. A read is
