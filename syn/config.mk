@@ -70,6 +70,14 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 
+# At 30% the line buffers route without overflow, but the slew repair after
+# global routing put a buffer where detailed placement could not legalize it
+# (DPL-0036), so that repair is skipped and the routed layout is judged as it
+# stands
+ifeq ($(NB_TOP),nb_line_buf)
+export SKIP_INCREMENTAL_REPAIR = 1
+endif
+
 # Macros of the staged RAM
 # The macro placer packs the 16 macros of nb_ram_sp_staged against the die
 # edges and each other, so their clk pins have no row nearby. Their leaf clock
