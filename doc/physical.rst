@@ -1949,25 +1949,53 @@ layout of this part needs about 14 GB of memory.
 
 ``nb_trk_complete`` is laid out on a die sized for its pins at 14% (133 um,
 8,252 pins on 10,947 positions with a pin on every track), from the tree of
-main, whose RTL is that of ``b265dbf``, by the step of ``make pnr`` for its
-line (``make -C syn unit UNIT=nb_trk_complete UNIT_STAGE=finish``, two
-cores). Synthesis gave 23,105 cells and 488 flops, with 506.7 ps of setup
-slack at WC from ``want_rsp`` and ``want_wr`` to the load vectors. After CTS
-no setup path failed, and 267 endpoints failed hold by up to 47.0 ps with
-the 20 ps margin counted, mostly the slot registers and the pick pointers of
-the slot groups, which the repair fixed with 629 hold buffers. Global
-routing left no violation: the worst setup slack at WC is 75.3 ps, from
-``want_wr`` to the data register of the write slot (``u_wr_slot/data``), and
-the worst hold slack at BC is 21.3 ps, on a pick pointer that feeds itself
-(``u_wr_slot/u_pick/after_q``). Detailed routing has not run, so the part has
-no release line. Its die is as wide as that of ``nb_issue_arb``, whose router
-reached 11.5 GB, so its detailed routing needs about 13 GB of free memory.
+``0ac1584``, whose ``nb_trk_complete`` is that of the final RTL, by the step
+of ``make pnr`` for its line (``make -C syn unit UNIT=nb_trk_complete
+UNIT_STAGE=finish``, two cores). Synthesis gave 23,105 cells and 488 flops,
+with 506.7 ps of setup slack at WC from ``want_rsp`` and ``want_wr`` to the
+load vectors. After CTS no setup path failed, and 267 endpoints failed hold
+by up to 47.0 ps with the 20 ps margin counted, mostly the slot registers and
+the pick pointers of the slot groups, which the repair fixed with 629 hold
+buffers. Global routing left 75.3 ps of setup slack at WC. The routed layout
+meets every criterion: 37,124 nets routed, no DRC, setup +85.7 ps at WC
+(``want_rsp`` to the data register of the response slot,
+``u_rsp_slot/data``) and +747.3 ps at BC, hold +53.8 ps at WC and +15.3 ps
+at BC (``want_copy`` into the pick pointer of the copy slot). The first
+detailed routing pass left 10,741 violations, the router peaked at 12.7 GB,
+and the flow took 87 minutes.
 
-The tracker table has no layout.
-The earlier layout of the tracker table at 12% utilization, with the default
-pin spacing, reached detailed routing with its router at 11 GB and was
-stopped. At 35% with a pin on every track its die is about a third of that
-area.
+The tracker table at 8 MSHRs and 8 WBBs (``+NB_LAYOUT_TRACKERS``) meets every
+criterion on its die at 35% with a pin on every track, from the tree of
+``e7ed523``, whose ``nb_trk_table`` is that of the final RTL: 25,420 nets
+routed, no DRC, setup +95.7 ps at WC (from the ``fwd_hold`` flops to the
+output of the same name) and +234.1 ps at BC, hold +31.5 ps at WC and
++13.9 ps at BC (``mod_done`` into ``mod_need_q``), 24,569 cells, 37 minutes.
+The router peaked at 7.4 GB. An earlier try at 12% utilization with the
+default pin spacing reached detailed routing with its router at 11 GB and
+was stopped.
+
+The first layout of ``nb_io_port`` on its current RTL (tree of ``0ac1584``)
+routed every net with no DRC and met setup (+247.1 ps at WC), but missed hold
+at BC by 2.9 ps on eight endpoints, all write-data pins of the staging
+macros fed from the write side's accumulation flops (``u_wr/acc_q``), which
+passed the repair after CTS and global routing. The I/O port now keeps the
+20 ps hold margin of the parts (``syn/config.mk``). The second try (tree of
+``e7ed523``) meets every criterion: 26,908 nets routed, no DRC, setup
++244.9 ps at WC (``reg_io_cap`` to the read side's split line,
+``u_rd/split_line_q``) and +891.3 ps at BC, hold +36.9 ps at WC and +7.8 ps
+at BC (``io_slice_wdata`` into a staging macro), 25,616 cells, 43 minutes,
+router peak 8.3 GB.
+
+``nb_line_buf`` has no layout after two tries, and is listed as a miss.
+Synthesis gives 27,267 cells, 2,927 flops, 16 macros and +424.0 ps of setup
+at WC. At the default 40% utilization global routing ended with 59
+overflows (``GRT-0116``), spread over M2 to M7 in the narrow channels
+between the macros. At 30% global routing had no overflow, but the slew
+repair that follows it inserted 24 buffers, one of which detailed placement
+could not legalize (``DPL-0036``), so the flow stopped before detailed
+routing. ``syn/config.mk`` now skips that repair for the unit; a third try
+in that form was started and stopped for want of memory beside a CI run, so
+it has no result.
 
 Gate-level check
 ----------------
@@ -2198,14 +2226,10 @@ Not run
 * Finished layouts of ``nb_issue_arb`` (its second try was killed by the
   kernel for want of memory in its second detailed-routing pass, the router
   at 11.5 GB, after it met setup at global routing with +0.9 ps after
-  repair), of ``nb_ram_sp_staged`` (its second try was stopped in detailed
-  routing), and of ``nb_line_buf``, ``nb_io_port`` and ``nb_trk_table`` on
-  the current RTL. ``nb_line_buf`` was stopped in floorplanning to leave the
-  memory to a CI run, after synthesis had given 27,267 cells, 2,927 flops,
-  16 macros and +424.0 ps of setup at WC. The other two did not start.
-* Detailed routing of ``nb_trk_complete``, so it has no release line. It
-  passed global routing with no setup or hold violation at WC or BC (see
-  Layout).
+  repair; its RTL has changed since by the spare rule of design review row
+  A1), of ``nb_ram_sp_staged`` (its second try was stopped in detailed
+  routing) and of ``nb_line_buf`` (two tries failed before detailed
+  routing, see Layout).
 * Top-level tests on the netlist other than top_smoke and top_hit_latency
   (seed 1 each). top_hit_latency ran on the build of ``make
   gate-slice-test`` but not through the target, which rebuilds for every

@@ -119,37 +119,43 @@ These criteria hold:
 - Every feature of the requirements is built and runs at the top level.
 - `.ci/run` passes on a clean clone of `c33da71` (lint, test, coverage,
   elab, mutants and formal), with coverage and mutants at their targets.
-- The full-size slice of the final RTL meets setup at WC before placement
-  (`make synth`).
-- The synthesized 256 KiB slice of the final RTL leaves reset with every
-  control output known in Icarus (`make gate-slice`), and top_smoke passes
-  on its netlist (`make gate-slice-test`).
-- Every random top-level test passes seeds 1 to 20 on the final RTL
-  (`dv/seed_sweep.sh`, doc/verification.rst).
+- The full-size slice meets setup at WC before placement (`make synth`).
+- The synthesized 256 KiB slice leaves reset with every control output known
+  in Icarus (`make gate-slice`), and top_smoke passes on its netlist (`make
+  gate-slice-test`), on the RTL before the three fixes below.
+- Every random top-level test passed seeds 1 to 20 on the RTL before the
+  three fixes (`dv/seed_sweep.sh`, doc/verification.rst). On the RTL with
+  the fixes of M1 and A1, top_amo_random, top_amo_race_smoke and
+  top_amo_smoke pass seeds 1 to 6.
 - The protocol models find no error (`make model`).
 
 These criteria do not hold:
 
-- A release must have no known data corruption. An atomic that misses in a
-  set with a damaged mark poisons only the beat of its word, so the other
-  beat of the placed line can return stale data without poison (design
-  review row M1, top_amo_damaged_mark fails). The fix lies in
-  `nb_amo_modify` and is not in this RTL.
-- `make pnr` passes for 17 of the 24 lines of `syn/units.txt`. nb_trk_cam
-  misses setup by 9.7 ps. nb_issue_arb and nb_ram_sp_staged have no finished
-  layout, nb_trk_complete passed global routing without a violation but has
-  not finished detailed routing, and nb_io_port,
-  nb_line_buf and the tracker table have no layout on the current RTL.
+- `make pnr` passes for 20 of the 24 lines of `syn/units.txt`. nb_trk_cam
+  misses setup by 9.7 ps after two tries. nb_line_buf failed before detailed
+  routing in two tries (global routing overflow at 40%, a buffer detailed
+  placement could not legalize at 30%). nb_issue_arb and nb_ram_sp_staged
+  have no finished layout after two tries, both stopped in detailed routing
+  for memory.
 - The whole-lifetime completion bound is undecided. `trk_flow` checks the
   composition of the stage bounds only to 30 steps, and the unbounded proof
   of the line rule runs only outside CI (about 26 minutes).
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
   ports.
 
+The RTL changed after the last sweep, synthesis and gate-level runs, by the
+fixes of design review rows M1 (a data fault: an atomic under a damaged mark
+left the other beat of its line unpoisoned), A1 (a hang: every WBB could
+wait for a spare WBB) and Q1 (a partition limit test one cycle stale at a
+recount commit). Each figure below names the RTL it was measured on.
+
 ## Measured results
 
-The final RTL is that of `b265dbf`. The `rtl/` of `c198a8c` and of the later
-commits equals it. All simulation figures are at `LLC_SETS=256` in Verilator.
+The final RTL is that of `55edead`. The earlier figures are of the RTL of
+`b265dbf` (the `rtl/` of `c198a8c` to `0ac1584` equals it), which lacks the
+fixes of design review rows M1, A1 and Q1 in `nb_amo_modify`,
+`nb_issue_arb` and `nb_part`. All simulation figures are at `LLC_SETS=256`
+in Verilator.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -161,22 +167,22 @@ commits equals it. All simulation figures are at `LLC_SETS=256` in Verilator.
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
-| Seeds 1 to 20 of every random top-level test, final RTL | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
+| Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
 | `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `c33da71`: passed in 40.7 min (lint 13 s, test 1,333 s with 105 passed and 2 known failures, coverage 10 s, elab 14 s, mutants 948 s, formal 123 s), beside one layout. The run of `0ef85dd` before it stopped in `make mutants` on M30 and M34, whose tests ran without their `+sf_inclusion_empty`, which the mutant runner now takes from `top_tests.txt` | `.ci/run` |
 | RTL line and branch coverage | 90% | lines 98.9%, branches 98.3% (CI run on `c33da71`) | `make coverage` |
 | Cover points of the test plan | every point hit | 135 of 135 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 948 s in the CI run on `c33da71` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
-| Setup at WC before placement, full size, final RTL | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
-| Cells and macros, full size, final RTL | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
-| Setup at WC before placement, 256 KiB, final RTL | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
-| Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 17 of 24 lines pass: nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide and nb_snoop_engine. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). nb_trk_cam misses setup at WC by 9.7 ps. nb_trk_complete passed global routing without a violation (+75.3 ps of setup at WC) and has not finished detailed routing. The other 5 lines have no finished layout | `make pnr` (one unit at a time) |
+| Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
+| Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
+| Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
+| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 20 of 24 lines pass: nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). The layouts of nb_amo_modify and nb_part are of the RTL before the fixes of rows M1 and Q1 (see doc/physical.rst for runs on the final RTL). nb_trk_cam misses setup at WC by 9.7 ps. nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
-| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | final RTL: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
-| The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | final RTL: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
-| top_smoke on the synthesized 256 KiB slice | passes | final RTL (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
+| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
+| The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
+| top_smoke on the synthesized 256 KiB slice | passes | RTL of `b265dbf` (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
 | top_hit_latency on the same netlist | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 86 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs, because the script rebuilds for every test | `make gate-slice-test` build (doc/physical.rst) |
 | Tag pipeline out of context, 256 KiB, WC before placement | no register path under 3.0 ns | worst register path +886.3 ps, worst path +378.7 ps (port to port), 85,211 cells (84,302 before the split of nb_decide) | `make -C syn unit UNIT=nb_tag_pipe` |
 | Trackers out of context, WC before placement | no register path under 3.0 ns | worst register path +907.4 ps, worst path +52.9 ps (input `pipe_trk_cam_line_p1` to the `succ` flops of the table), 187,509 cells, 17,319 flops. Before the payload store -40.9 ps, 268,751 cells and 24,535 flops | `make -C syn unit UNIT=nb_trackers` |
@@ -193,12 +199,11 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 
 | Issue | Reason |
 |---|---|
-| top_amo_damaged_mark | Design review row M1, a data fault after an uncorrectable tag or SF error. An atomic whose plan carries `force_poison` (a miss in a set with a damaged mark) reads and writes back only the beat that holds its word, so only that beat takes the poison. The other beat of the placed line keeps the memory data unpoisoned, although the damaged mark means a newer copy may have been lost. The fix is to read and write back both beats of such an atomic, as a merge with no written bytes does. It is not in this RTL, and every synthesis, layout, sweep and gate-level figure here is of the RTL without it |
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
-| Layout | The slice as a whole is not laid out, and 7 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam misses setup at WC by 9.7 ps after two tries. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing. The second try of nb_ram_sp_staged was stopped in detailed routing. nb_trk_complete passed global routing and has not finished detailed routing, whose router needs about 13 GB. nb_io_port, nb_line_buf and the tracker table have no layout on the current RTL, and nb_ingress needed 11 GB for its router, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
+| Layout | The slice as a whole is not laid out, and 4 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam misses setup at WC by 9.7 ps after two tries. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | The last `.ci/run` took 40.7 minutes beside one layout, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
 | Mutants | A fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. A C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed, although the runner retries a killed build |
@@ -208,7 +213,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, and no test saw an SF set deferred |
 | I/O issue rate | The I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
-| Error counts | The ingress reports one error event per cycle, so a REQ dropped for want of a credit in the cycle of a WB or SNPRSP framing error is counted once. The I/O port keeps one waiting event for each of its three sources (AW, AR, and reserved atomics or WB classes), so an event that arrives while its source still waits is lost. A FIXED AW and a FIXED AR in one cycle and another FIXED AR in the next count 2 instead of 3 (design review row P1) |
+| Error counts | The ingress reports one error event per cycle, so a REQ dropped for want of a credit in the cycle of a WB or SNPRSP framing error is counted once (design review row A2, top_ingress_error_same_cycle fails). The I/O port keeps one waiting event for each of its three sources (AW, AR, and reserved atomics or WB classes), so an event that arrives while its source still waits is lost. A FIXED AW and a FIXED AR in one cycle and another FIXED AR in the next count 2 instead of 3 (design review row P1) |
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle checks two tag or SF errors of different kinds in one cycle, but no test brings a data, AXI, protocol or I/O error into the same cycle as another kind. From the ports that test cannot tell a choice within one cycle from the lower kind simply being reported first. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
 | SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
