@@ -114,6 +114,9 @@ The unit testbenches each have their own model of the unit's rules.
      - Learning and statistics registers against a model of the map
    * - ``tb_part``
      - Reclaim decisions and the occupancy recount
+   * - ``tb_part_limit``
+     - The limit test of fills one and two cycles after a recount commit,
+       against the occupancy of the specification (design review row Q1)
    * - ``tb_ram``, ``tb_ram_tiles``
      - The RAM wrappers, their simulation models, backdoor and macro tiling
 
@@ -484,6 +487,11 @@ Hazards and forwarding
        beats have gone
    * - ``top_fwd_pin_wbb``
      - A WBB stays pinned until a forwarding read has copied both beats
+   * - ``top_wbb_spare_deadlock``
+     - Every WBB busy, 28 with WriteBacks linked behind reads whose snoops
+       wait at a held SNP port and 4 with back-invalidations made from
+       spares. Every WriteBack must get its WbAck once the port is free
+       (design review row A1). The test fails if the WBBs were never all busy
    * - ``top_fwd_stale_wbb``
      - A read must take the newer LLC copy, not an older WBB (known issue,
        the window is not reached)
@@ -655,7 +663,7 @@ Partitions
    * - ``top_amo_reclaim``
      - A reclaim walk passes over a way an atomic owns and comes back to it
 
-Unit testbench: ``tb_part``.
+Unit testbenches: ``tb_part``, ``tb_part_limit``.
 
 I/O and stash
 -------------
@@ -829,6 +837,10 @@ Errors
        ``last`` disagrees with the header, unexpected snoop answers and
        CompAcks, and REQs without a credit. Points
        ``cp_error_logged_protocol`` and ``cp_request_error_answer``
+   * - ``top_ingress_error_same_cycle``
+     - A REQ beyond its credits in the same cycle as a WB flit with a wrong
+       ``last``. Both must count in ``NB_ERR_PROTOCOL``. Fails (design review
+       row A2), listed in ``known_issues.txt``
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
@@ -1243,9 +1255,13 @@ It holds 286 runs, and every one of them passed. The longest took 425 s of
 wall time (``top_policy_exact`` seed 13), on a machine shared with two
 layouts, a gate-level build and a CI run, and no run reached the CPU limit.
 
-With seed 1 of every test passing in ``make test`` on the final RTL, every
-random top-level test has now passed seeds 1 to 20 on the final RTL, and none
-failed. The seeds of each test and the sweep they ran in are these.
+With seed 1 of every test passing in ``make test`` on that RTL, every
+random top-level test has passed seeds 1 to 20 on the RTL of ``b265dbf``,
+and none failed. That RTL lacks the fixes of design review rows M1, A1 and
+Q1. On a ``tb_top`` build of ``b77fa5f``, which has the fixes of M1 and A1,
+``top_amo_random``, ``top_amo_race_smoke`` and ``top_amo_smoke`` passed
+seeds 2 to 6 (15 runs, built with the flags of the sweeps), and no other test was
+swept on the fixed RTL. The seeds of each test and the sweep they ran in are these.
 
 .. list-table::
    :header-rows: 1
