@@ -293,6 +293,14 @@ The table gives the runs in order, each on the RTL named.
      - 254.5 (port), 331.0 (register)
      - 0
      - 53 min (machine loaded)
+   * - atomics under a damaged mark read both beats, no spare for a WBB's
+       data pass, limit test at a recount commit
+     - 771,548
+     - 91,516
+     - 736
+     - 280.1 (port), 297.2 (register)
+     - 0
+     - 17 min (NUM_CORES=3, beside three layouts)
 
 In the first run every failing endpoint was a flop of ``sf_line_q`` in
 ``u_maint``. That register sat in an asynchronous-reset block without a reset
@@ -355,7 +363,7 @@ ps), and the worst port path has 357.7 ps. Hold before CTS is -0.1 ps at WC
 and -25.9 ps at BC, with 74,972 endpoints short at BC, again left to the
 layout's hold repair. The whole flow peaked at 4.3 GB.
 
-The eighth run is on the final RTL (commit ``b265dbf``), in which the line buffers
+The eighth run is on the RTL of ``b265dbf``, in which the line buffers
 rotate their write priority and the ingress shows the line buffer every beat
 that wants an array. The worst path is again the port path from
 ``l2_slice_snprsp_msg`` to ``slice_l2_snprsp_ready``, now through the wants
@@ -364,6 +372,15 @@ register path runs from the partition event register of P4 to the successor
 flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
 ``u_trk/u_table/succ``, 331.0 ps). Hold before CTS is -0.1 ps at WC and
 -25.9 ps at BC, with 74,972 endpoints short at BC.
+
+The ninth run is on the final RTL (commit ``55edead``), with the fixes of
+design review rows M1, A1 and Q1. The port path is unchanged at 280.1 ps.
+The worst register path now starts at the partition unit's shadow event
+register, because a pass in P3 at a recount commit compares against the
+recounted count (``u_tag_pipe/u_part/shadow_event_q`` through
+``part_at_limit_p4`` to ``u_trk/u_table/pass_req``, 297.2 ps). Hold before
+CTS is again -0.1 ps at WC and -25.9 ps at BC, with 74,972 endpoints short
+at BC. The 256 KiB slice was not synthesized again on this RTL.
 
 The unit table below is from the sixth run, with the fourth beside it.
 

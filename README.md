@@ -119,7 +119,8 @@ These criteria hold:
 - Every feature of the requirements is built and runs at the top level.
 - `.ci/run` passes on a clean clone of `c33da71` (lint, test, coverage,
   elab, mutants and formal), with coverage and mutants at their targets.
-- The full-size slice meets setup at WC before placement (`make synth`).
+- The full-size slice of the final RTL meets setup at WC before placement
+  (`make synth`).
 - The synthesized 256 KiB slice leaves reset with every control output known
   in Icarus (`make gate-slice`), and top_smoke passes on its netlist (`make
   gate-slice-test`), on the RTL before the three fixes below.
@@ -174,6 +175,8 @@ in Verilator.
 | Cover points of the test plan | every point hit | 135 of 135 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 948 s in the CI run on `c33da71` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
+| Setup at WC before placement, full size, final RTL | no negative slack | +280.1 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +297.2 ps (the partition unit's `shadow_event_q` through the recount-commit limit test to the tracker table's `pass_req`). Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
+| Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
 | Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
