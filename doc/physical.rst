@@ -374,7 +374,7 @@ flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
 -25.9 ps at BC, with 74,972 endpoints short at BC.
 
 The ninth run is on the final RTL (commit ``55edead``), with the fixes of
-design review rows M1, A1 and Q1. The port path is unchanged at 280.1 ps.
+design review rows M1, A1 and Q1. The worst path is the same port path, with 280.1 ps.
 The worst register path now starts at the partition unit's shadow event
 register, because a pass in P3 at a recount commit compares against the
 recounted count (``u_tag_pipe/u_part/shadow_event_q`` through
