@@ -119,7 +119,7 @@ module tb_amo_modify;
 
   function automatic void fail(string reason);
     errors += 1;
-    if (errors <= 10) begin
+    if (errors <= 60) begin
       $display("ERROR cycle %0d: %s", cycle, reason);
     end
     if (fail_reason == "") begin
