@@ -616,6 +616,10 @@ Type               Bits    Fields
 ``nb_mod_ctl_t``   9       ``kind``, ``full``, ``force_poison``, ``beat``, ``slot``
 =================  ======  =========================================================================
 
+In ``nb_mod_ctl_t``, ``full`` is set only for an I/O write of all 64 bytes
+and is clear for an atomic, whose ``slot`` field holds request bits of no
+meaning to the modify step.
+
 ``nb_decide`` takes ``nb_pipe_rec_t`` and tests ``amo_reserved`` and
 ``amo_misaligned`` in place of ``amo_op``, ``amo_dword`` and ``offset``.
 ``nb_maint`` still watches ``op`` and ``maint`` on the P4 allocation port.

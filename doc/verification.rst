@@ -98,6 +98,11 @@ The unit testbenches each have their own model of the unit's rules.
        array, while it waits
    * - ``tb_data_array``
      - The data banks with SECDED, poison and scrub writes
+   * - ``tb_amo_modify``
+     - The modify step against a reference of every atomic operation, size
+       and offset, merges partial and full, poison as read and forced, the
+       old-value DAT read, and random back-pressure on every ready. It fails
+       on the RTL before the fix of design review row M1
    * - ``tb_egress``
      - DAT and RSP merging from banks and trackers under L2 backpressure
    * - ``tb_mem_port``

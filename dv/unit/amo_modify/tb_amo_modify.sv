@@ -380,9 +380,10 @@ module tb_amo_modify;
     return -1;
   endfunction
 
-  // Take MSHR m as the arbiter does and choose its job. An atomic's payload
-  // carries the txn bits of a core request in full and slot, so those are
-  // random. A plain read has kind MERGE, as the tracker derives kind from op.
+  // Take MSHR m as the arbiter does and choose its job. An atomic's slot
+  // field carries txn bits of a core request, so it is random, but full is
+  // set only for an I/O write of the whole line. A plain read has kind MERGE,
+  // as the tracker derives kind from op.
   task automatic allocate(int m);
     nb_amo_args_t a = '0;
     nb_mod_ctl_t  c = random_ctl();
@@ -405,6 +406,7 @@ module tb_amo_modify;
       a.operand = chance(30) ? edge_value() : rnd64();
       a.compare = rnd64();
       c.kind = NB_MOD_ATOMIC;
+      c.full = 1'b0;
       c.beat = 1'(rnd());
       c.force_poison = chance(p_force);
     end else if (j == J_MERGE) begin
