@@ -388,7 +388,10 @@ failing test stays in ``make test`` and is listed in
        and ``top_amo_mark_evict`` (the line leaves for memory with
        ``wuser`` on both beats) cover the other cases. All six pass, and
        all six failed at the beat without the word on the RTL before the fix
-       (seeds 1 to 3 each).
+       (seeds 1 to 3 each). The unit testbench ``tb_amo_modify`` checks every
+       atomic with ``force_poison`` against its reference (863 at seed 1) and
+       passes seeds 1 to 5, and on the RTL before the fix it fails at the
+       first such atomic.
    * - A1
      - The arbiter asked a spare WBB for every pass that might leave a
        victim, the data pass of a WBB included. Intake stops with 4 WBBs
