@@ -20,7 +20,7 @@ gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
-given is that of the last CI run (commit ``89314dc``, see the README). A
+given is that of the last CI run (commit ``a7de39b``, see the README). A
 failing test stays in ``make test`` and is listed in
 ``dv/tests/cases/known_issues.txt``.
 

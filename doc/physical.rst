@@ -374,7 +374,8 @@ flags of the tracker table (``u_tag_pipe/u_part/event_q`` to
 -25.9 ps at BC, with 74,972 endpoints short at BC.
 
 The ninth run is on the final RTL (commit ``55edead``), with the fixes of
-design review rows M1, A1 and Q1. The worst path is the same port path, with 280.1 ps.
+design review rows M1, A1 and Q1. The worst path is the same port path,
+with 280.1 ps.
 The worst register path now starts at the partition unit's shadow event
 register, because a pass in P3 at a recount commit compares against the
 recounted count (``u_tag_pipe/u_part/shadow_event_q`` through
@@ -2002,6 +2003,19 @@ passed the repair after CTS and global routing. The I/O port now keeps the
 ``u_rd/split_line_q``) and +891.3 ps at BC, hold +36.9 ps at WC and +7.8 ps
 at BC (``io_slice_wdata`` into a staging macro), 25,616 cells, 43 minutes,
 router peak 8.3 GB.
+
+The fixes of design review rows M1 and Q1 changed ``nb_amo_modify`` and
+``nb_part``, so both were laid out again on the final RTL (trees of
+``e7ed523`` and ``a7de39b``, whose RTL of the two units is that of
+``55edead``), and both meet every criterion. ``nb_amo_modify`` at 8 MSHRs and
+8 WBBs: 25,837 nets routed, no DRC, setup +524.6 ps at WC (``egr_lb_rd`` to
+``lb_egr_rd_ready``) and +824.7 ps at BC, hold +34.0 ps at WC and +6.3 ps at
+BC (``egr_lb_rd`` to ``amo_lb_rd``), 24,721 cells, 57 minutes, router peak
+8.4 GB. ``nb_part``: 14,627 nets routed, no DRC, setup +32.3 ps at WC
+(``p4_llc_new`` to ``shadow_event_q``) and +222.5 ps at BC, hold +41.2 ps at
+WC and +20.7 ps at BC (removal of ``rst_n``), 12,739 cells, 33 minutes,
+router peak 4.1 GB. The limit test's new select at a recount commit is not
+on the worst path of the part.
 
 ``nb_line_buf`` has no layout after two tries, and is listed as a miss.
 Synthesis gives 27,267 cells, 2,927 flops, 16 macros and +424.0 ps of setup

@@ -117,7 +117,7 @@ several release criteria do not hold.
 These criteria hold:
 
 - Every feature of the requirements is built and runs at the top level.
-- `.ci/run` passes on a clean clone of `c33da71` (lint, test, coverage,
+- `.ci/run` passes on a clean clone of `a7de39b` (lint, test, coverage,
   elab, mutants and formal), with coverage and mutants at their targets.
 - The full-size slice of the final RTL meets setup at WC before placement
   (`make synth`).
@@ -170,10 +170,10 @@ in Verilator.
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `c33da71`: passed in 40.7 min (lint 13 s, test 1,333 s with 105 passed and 2 known failures, coverage 10 s, elab 14 s, mutants 948 s, formal 123 s), beside one layout. The run of `0ef85dd` before it stopped in `make mutants` on M30 and M34, whose tests ran without their `+sf_inclusion_empty`, which the mutant runner now takes from `top_tests.txt` | `.ci/run` |
-| RTL line and branch coverage | 90% | lines 98.9%, branches 98.3% (CI run on `c33da71`) | `make coverage` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `a7de39b`: passed in 31 min (lint 9 s, test 1,027 s with 113 passed and 2 known failures, coverage 7 s, elab 10 s, mutants 717 s, formal 86 s), beside two layouts and a synthesis. Later commits add the unit testbench tb_amo_modify (passes seeds 1 to 5 when built as `make test` builds it) and change documents only | `.ci/run` |
+| RTL line and branch coverage | 90% | lines 98.9%, branches 98.4% (CI run on `a7de39b`) | `make coverage` |
 | Cover points of the test plan | every point hit | 135 of 135 (the same run) | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 948 s in the CI run on `c33da71` | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 717 s in the CI run on `a7de39b` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, final RTL | no negative slack | +280.1 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +297.2 ps (the partition unit's `shadow_event_q` through the recount-commit limit test to the tracker table's `pass_req`). Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
@@ -181,7 +181,7 @@ in Verilator.
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 20 of 24 lines pass: nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). The layouts of nb_amo_modify and nb_part are of the RTL before the fixes of rows M1 and Q1 (see doc/physical.rst for runs on the final RTL). nb_trk_cam misses setup at WC by 9.7 ps. nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
+| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 20 of 24 lines pass: nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). nb_amo_modify and nb_part were laid out again on the final RTL (+524.6 ps and +32.3 ps of setup at WC), and nb_trk_complete, nb_trk_table and nb_io_port are new passes (+85.7, +95.7 and +244.9 ps). nb_trk_cam misses setup at WC by 9.7 ps. nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
@@ -208,7 +208,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
 | Layout | The slice as a whole is not laid out, and 4 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam misses setup at WC by 9.7 ps after two tries. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
-| CI time | The last `.ci/run` took 40.7 minutes beside one layout, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
+| CI time | The last `.ci/run` took 31 minutes beside two layouts and a synthesis, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
 | Mutants | A fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. A C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed, although the runner retries a killed build |
 | Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. That the stages of a tracker follow one another is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk, and `cp_mem_b_backpressure_held` only from the B pair of top_axi_errors (doc/verification.rst) |
