@@ -42,3 +42,5 @@
 `include "top_amo_mark_evict.svh"
 `include "top_wbb_spare_deadlock.svh"
 `include "top_ingress_error_same_cycle.svh"
+`include "top_flush_done_pending_write.svh"
+`include "top_range_top_of_space.svh"

@@ -132,6 +132,13 @@ These criteria hold:
 
 These criteria do not hold:
 
+- A release must have no known hang. Two new tests fail with causes not
+  fixed: top_range_top_of_space (a range clean that ends at the last line
+  address never completes, because the walk's line counter wraps) and
+  top_flush_done_pending_write (the cycle watchdog stops a full flush that
+  drains flush-rule WriteBacks behind `WRITE_CAP` = 1 and slow B
+  responses, cause not yet found). Both are in
+  `dv/tests/cases/known_issues.txt`.
 - `make pnr` passes for 20 of the 24 lines of `syn/units.txt`. nb_trk_cam
   misses setup by 9.7 ps after two tries. nb_line_buf failed before detailed
   routing in two tries (global routing overflow at 40%, a buffer detailed
@@ -202,6 +209,8 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 
 | Issue | Reason |
 |---|---|
+| top_range_top_of_space | A hang: a range clean whose end is the last line address never completes, because the walk's line counter wraps past the end of the address space. Not fixed |
+| top_flush_done_pending_write | Stops on the cycle watchdog during a full flush that drains flush-rule WriteBacks queued behind `WRITE_CAP` = 1 and slow B responses. The cause, RTL or test, is not yet found, so it counts as a possible hang |
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
