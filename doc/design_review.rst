@@ -11,8 +11,9 @@ store of the tracker file (see the microarchitecture), and rows L1 to L3 from
 a review of the rotating write priority of the line buffers. Row P1 comes
 from a reading of the RTL of the memory port and the I/O port, and row M1
 from a reading of the RTL of the modify step and the egress. Rows A1 and A2
-come from a reading of the RTL of the ingress and the P0 arbiter, and rows Q1
-and Q2 from a reading of the tag pipeline's plan logic. A reading of the line
+come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
+and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
+from a reading of the maintenance engine and the scrubber. A reading of the line
 buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
 ``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
 ``nb_ram_sp_staged``) found no fault. Each row
@@ -452,6 +453,46 @@ failing test stays in ``make test`` and is listed in
        is current. A plan flag that poisons the memory fallback would close
        it.
      - No test, because the case needs an L2 that breaks the rules.
+
+   * - MR1
+     - The full flush's drain waits for the engine's own trackers and takes a
+       snapshot of the memory writes whose AW was presented. A flush-rule
+       WriteBack held at the memory port by ``WRITE_CAP`` or behind an
+       earlier write of its line has no AW yet, so ``FLUSH_DONE`` rises
+       before its B and memory still holds the old data. Back-invalidation
+       data of a core read during the flush is missed the same way.
+     - Serious
+     - None in this release. The drain must also wait until no tracker holds
+       a write planned while the flush ran (a per-tracker flag), and take
+       its AW snapshot after that.
+     - ``top_flush_done_pending_write`` (``WRITE_CAP`` = 1, B after 400
+       cycles, eight WriteBacks in the last SF sets of the walk) fails: 7 of
+       the 8 writes are without their B when the flush interrupt rises.
+       Listed in ``dv/tests/cases/known_issues.txt``.
+   * - MR2
+     - A range command whose ``END`` is the last line address never ends:
+       the walk's line cursor wraps to zero after the last line, so it is
+       never above ``END``. ``MAINT_BUSY`` stays set and every later
+       command, a full flush included, is rejected.
+     - Serious (hang)
+     - None in this release. The cursor needs one more bit, or a flag that
+       it has wrapped, in the end test.
+     - ``top_range_top_of_space`` fails: the range ending one line lower
+       completes in 25 cycles, the one ending at the last line is still busy
+       after 4,007. Listed in ``dv/tests/cases/known_issues.txt``.
+   * - MR3
+     - The end of a damage-clear walk zeroes the damage status and count,
+       also when a tag double-bit error set a mark behind the walk, and an
+       event of that cycle is dropped. Reads stay poisoned.
+     - Minor
+     - None. Zero the status when the clear is accepted.
+     - No test, found by reading ``nb_regs``.
+   * - MR4
+     - A narrowing mask or limit write in the last cycle of a reclaim walk
+       raises the reclaim interrupt although the next walk is pending.
+     - Minor
+     - None. Gate the done pulse with the pending request.
+     - No test, found by reading ``nb_maint``.
 
 Testbench faults
 ================
