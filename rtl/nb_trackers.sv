@@ -244,28 +244,23 @@ module nb_trackers
 
   nb_trk_vec_t p1_match;
   nb_trk_vec_t p4_match;
-  logic        p4_head_valid;
-  nb_trk_t     p4_head;
 
   nb_trk_cam u_cam (
-      .in_cam       (in_cam),
-      .blocked      (blocked),
-      .succ_valid   (succ_valid),
-      .fwd_ok       (fwd_ok),
-      .line         (line),
-      .p1_valid     (pipe_trk_cam_valid_p1),
-      .p1_line      (pipe_trk_cam_line_p1),
-      .p1_id        (pipe_trk_cam_id_p1),
-      .p1_hit       (trk_pipe_cam_hit_p1),
-      .p1_tail      (trk_pipe_cam_tail_p1),
-      .p1_fwd       (trk_pipe_cam_fwd_p1),
-      .p1_match     (p1_match),
-      .p4_valid     (pipe_trk_alloc_valid_p4),
-      .p4_line      (pipe_trk_alloc_rec_p4.line),
-      .p4_id        (pipe_trk_alloc_id_p4),
-      .p4_head_valid(p4_head_valid),
-      .p4_head      (p4_head),
-      .p4_match     (p4_match)
+      .in_cam    (in_cam),
+      .succ_valid(succ_valid),
+      .fwd_ok    (fwd_ok),
+      .line      (line),
+      .p1_valid  (pipe_trk_cam_valid_p1),
+      .p1_line   (pipe_trk_cam_line_p1),
+      .p1_id     (pipe_trk_cam_id_p1),
+      .p1_hit    (trk_pipe_cam_hit_p1),
+      .p1_tail   (trk_pipe_cam_tail_p1),
+      .p1_fwd    (trk_pipe_cam_fwd_p1),
+      .p1_match  (p1_match),
+      .p4_valid  (pipe_trk_alloc_valid_p4),
+      .p4_line   (pipe_trk_alloc_rec_p4.line),
+      .p4_id     (pipe_trk_alloc_id_p4),
+      .p4_match  (p4_match)
   );
 
   // ---------------------------------------------------------------------
@@ -395,9 +390,15 @@ module nb_trackers
   // ---------------------------------------------------------------------
   // Allocation, P4 and release
 
-  logic    p4_head_retires;
-  logic    p4_front_valid;
-  nb_trk_t p4_front;
+  nb_trk_vec_t p4_head_vec;
+  logic        p4_head_valid;
+  nb_trk_t     p4_head;
+  logic        p4_head_retires;
+  logic        p4_head_succ_valid;
+  nb_trk_t     p4_head_succ;
+  nb_trk_vec_t p4_head_next;
+  logic        p4_front_valid;
+  nb_trk_t     p4_front;
 
   assign ev_arb_alloc = nb_trk_decode(arb_trk_alloc_p0, arb_trk_alloc_id_p0);
   assign ev_ing_alloc = nb_trk_decode(ing_trk_wbb_alloc, trk_ing_wbb_id);
@@ -423,11 +424,27 @@ module nb_trackers
   assign p4_last = nb_trk_encode(p4_last_vec);
   assign p4_after = pipe_trk_alloc_valid_p4 && p4_last_valid;
 
-  assign p4_head_retires = p4_head_valid && retire[p4_head];
+  // The head is the match that is not blocked. P4's line arrives late, so the
+  // head stays one-hot and its retirement and successor are read with AND-OR
+  // selects. Only the successor ID for the new tracker needs its encode.
+  assign p4_head_vec = p4_match & ~blocked;
+  assign p4_head_valid = |p4_head_vec;
+  assign p4_head_retires = |(p4_head_vec & retire);
+  assign p4_head_succ_valid = |(p4_head_vec & succ_valid);
+
+  always_comb begin
+    p4_head_succ = '0;
+    for (int t = 0; t < NB_TRACKERS; t++) begin
+      p4_head_succ |= succ[t] & {NB_TRK_W{p4_head_vec[t]}};
+    end
+  end
+
   assign p4_front_valid = p4_after ? succ_valid[p4_last] :
-                                     p4_head_valid && (!p4_head_retires || succ_valid[p4_head]);
-  assign p4_front = p4_after ? succ[p4_last] : p4_head_retires ? succ[p4_head] : p4_head;
-  assign ev_displace = nb_trk_decode(p4_front_valid && !p4_after, p4_front);
+                                     p4_head_valid && (!p4_head_retires || p4_head_succ_valid);
+  assign p4_head = nb_trk_encode(p4_head_vec);
+  assign p4_head_next = nb_trk_decode(p4_head_retires && p4_head_succ_valid, p4_head_succ);
+  assign p4_front = p4_after ? succ[p4_last] : p4_head_retires ? p4_head_succ : p4_head;
+  assign ev_displace = p4_after ? '0 : (p4_head_vec & ~retire) | p4_head_next;
   assign ev_succ_p4 = p4_front_valid ? ev_p4_alloc : '0;
   assign ev_succ_ins = nb_trk_decode(p4_after, p4_last);
   assign ev_p4_block = p4_after ? ev_p4_alloc : '0;

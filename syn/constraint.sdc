@@ -75,6 +75,13 @@ set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 # (from arb_trk_pass_id_p0), before wires. The placed and clocked arbiter
 # delivers them 126 ps before its 2,000 ps.
 #
+# The CAM's P4 port hands only its match to nb_trackers, which picks the head
+# of the chain itself. The head's encode no longer fits between p4_line
+# (900 ps) and the 1,700 ps crossing in the CAM's layout. The glue reads the
+# head's retirement and successor with one-hot selects instead of muxes on
+# an encoded ID, which counts no more gate levels than its old path from
+# p4_head, so p4_match keeps 1,700 ps. Only make synth times the glue.
+#
 # unit, direction, crossing time (ps), ports
 set crossings {
   nb_tag_lookup  in   150 {*}
@@ -111,10 +118,10 @@ set crossings {
                            dat_hdr* rsp_msg*}
   nb_trk_table   out 1700 {fwd_release*}
 
-  nb_trk_cam     in   400 {in_cam* blocked* succ_valid* line*}
+  nb_trk_cam     in   400 {in_cam* succ_valid* line*}
   nb_trk_cam     in  1000 {fwd_ok*}
   nb_trk_cam     out 1600 {p1_match*}
-  nb_trk_cam     out 1700 {p4_head_valid p4_head p4_match*}
+  nb_trk_cam     out 1700 {p4_match*}
 
   nb_trk_complete in  400 {line* copy_src* dat_poison*}
   nb_trk_complete in 1000 {want_* dat_hdr* rsp_msg*}
