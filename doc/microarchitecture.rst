@@ -123,8 +123,9 @@ A tracker created at P4 goes behind the trackers of its line that have made
 their pass (live or draining) and in front of the first one that has not.
 Those that have passed always form the front of a chain, so the table keeps
 one bit per tracker (``trail``) that says whether its successor has passed,
-and the CAM's P4 port picks the passed member without it. When no passed
-member is left, the new tracker goes in front of the head. A tracker asks the
+and the tracker file picks the passed member without it from the match of
+the CAM's P4 port. When no passed member is left, the new tracker goes in
+front of the head, the match that is not blocked. A tracker asks the
 memory port for a read or a write only while it heads its chain, so the
 writes of one line reach the write-pending table in chain order.
 

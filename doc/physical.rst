@@ -1684,10 +1684,11 @@ out, and its share is what is left.
      - 650, 750, 1,900
      - ``nb_part`` 471 to the limit, ``nb_decide`` 882 from ``look``,
        ``nb_part`` 810 from ``p4_llc_new``
-   * - tracker table flops to the CAM, ``p4_head`` and ``p4_match`` through
-       the glue to the table's ``succ_p4``, ``displace`` and ``succ_ins``
+   * - tracker table flops to the CAM, ``p4_match`` through the head and
+       last-member picks of the glue to the table's ``succ_p4``,
+       ``displace`` and ``succ_ins``
      - 400, 1,700, 2,200
-     - CAM 488 from ``line``, 546 from ``p4_line`` (a slice port at 900),
+     - CAM 488 from ``line``, 441 from ``p4_line`` (a slice port at 900),
        table at most 364 from any input
    * - table ``retire_ok`` to the retirement picks to ``release_now`` and
        ``unblock``
@@ -1947,6 +1948,46 @@ routing. That is the best figure of two tries, and the part is listed as a
 miss. Moving the crossing of ``p4_head`` and ``p4_match`` 50 ps later, with
 the table's ``succ_p4`` group, would fit the table's measured share of at
 most 364 ps in its 740, but it should wait for a layout of the table.
+
+We fixed that path in the RTL rather than in its crossing. The CAM used to
+mask the blocked trackers out of the P4 match and encode the one left, the
+head, before the 1,700 ps crossing. Now its P4 port returns only
+``p4_match``, and ``nb_trackers`` picks the head itself, as a one-hot vector
+(``p4_match`` without the blocked trackers). The head's retirement and
+successor are AND-OR selects over that vector, and the head is encoded only
+for the successor ID of the new tracker, beside those selects. The glue used
+to index ``retire``, ``succ_valid`` and ``succ`` with the encoded head, so by
+a count of gate levels its path from the crossing is no longer than before,
+and the crossing stays at 1,700 ps. Only ``make synth`` times the glue, and
+we have not run it on this RTL. Where each new tracker goes in its chain is
+unchanged. The CAM loses its ``blocked`` input and its two head outputs,
+which leaves 3,869 port bits.
+
+.. list-table:: ``nb_trk_cam`` before and after the head pick moved to the glue, WC before placement (slack in ps, ``make -C syn unit UNIT=nb_trk_cam`` with the files of its line)
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Setup WNS
+     - Worst path
+     - Worst P4 path
+   * - before
+     - 10,794
+     - 194.2
+     - ``p4_line`` to ``p4_head``
+     - 194.2
+   * - after
+     - 10,334
+     - 263.0
+     - ``p1_line`` to ``p1_match``
+     - 299.0 (``p4_line`` to ``p4_match``)
+
+Before placement the old path had 194.2 ps, so the layout lost about 204 ps
+on it, mostly in the buffer tree of ``p4_line`` and the wires across the
+die. The worst path of the part is now the P1 compare, from ``p1_line`` to
+``p1_match`` (crossing at 1,600 ps), which the change does not touch and
+which had 224.8 ps before placement in the run before it. The layout of this
+RTL is still to be made.
 
 ``nb_snoop_engine`` meets every criterion on the default 40% die (81 um) with
 a pin on every track, from the same tree as ``nb_trk_alloc``. It passes by a
