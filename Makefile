@@ -48,11 +48,13 @@ formal-faults:
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each on a copy. A
 # tb_top build takes several GB, so at most MUTANT_TOP_JOBS of them run at
-# once, and a third or later one only while memory allows. The top-level
-# build of make test is the baseline when it was made from the same sources.
-MUTANT_TOP_JOBS ?= 2
+# once, and a third one only while memory allows. The top-level build of
+# make test is the baseline when it was made from the same sources. Most of a
+# mutant's time is a single-threaded Verilator pass or test run, so the runner
+# keeps one row per core in flight although each build compiles on two.
+MUTANT_TOP_JOBS ?= 3
 mutants:
-	python3 dv/mutants/run.py --jobs $$(( ($(JOBS) + 1) / 2 )) --top-jobs $(MUTANT_TOP_JOBS) \
+	python3 dv/mutants/run.py --jobs $(JOBS) --top-jobs $(MUTANT_TOP_JOBS) \
 	  --test-build $(BUILD)/test/top
 
 # The SF inclusion check against its deliberate faults, one tb_top build each
