@@ -1425,6 +1425,18 @@ setup was +1,392.8 ps at WC and hold +0.13 ps at BC (``group_rdata_q`` to the
 routing pass (2,454 violations at 60% of it, the router at about 11 GB), so it
 has no release line.
 
+The third layout ran the same form alone on the machine but for simulation
+builds, on the RTL of ``917a337`` (the unit's files are unchanged since the
+second). It routed every one of its 11,750 nets with no DRC violation in
+76 minutes, the router peaking at 12.8 GB. Setup is +1,402.2 ps at WC and
++1,707.6 ps at BC, hold +32.1 ps at WC, but hold misses at BC by 4.9 ps on 7
+endpoints (TNS -14.4 ps), all from the write-data staging flops to the
+``wd_in`` pins of the two macros of the second row. The hold repair after
+CTS left those paths with a few picoseconds that detailed routing then took,
+as it did for the removal checks of ``nb_trk_errors`` and the staging macros
+of the I/O port. The unit now keeps the 20 ps hold margin of those units in
+its repair (``syn/config.mk``), and that form has not run yet.
+
 The worst setup path of ``nb_regs`` is a port path from the APB inputs to
 the reclaim start of a partition write (``apb_slice_pstrb`` to
 ``reg_maint_reclaim_part``), at 140.3 ps in the layout on the current RTL
