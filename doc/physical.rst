@@ -1425,8 +1425,8 @@ setup was +1,392.8 ps at WC and hold +0.13 ps at BC (``group_rdata_q`` to the
 routing pass (2,454 violations at 60% of it, the router at about 11 GB), so it
 has no release line.
 
-The third layout ran the same form alone on the machine but for simulation
-builds, on the RTL of ``917a337`` (the unit's files are unchanged since the
+The third layout ran the same form with no other layout beside it, only
+simulation builds, on the RTL of ``23de42d`` (the unit's files are unchanged since the
 second). It routed every one of its 11,750 nets with no DRC violation in
 76 minutes, the router peaking at 12.8 GB. Setup is +1,402.2 ps at WC and
 +1,707.6 ps at BC, hold +32.1 ps at WC, but hold misses at BC by 4.9 ps on 7
