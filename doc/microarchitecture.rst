@@ -999,6 +999,23 @@ egress read of beat 0 for that MSHR's one-flit DAT is answered from there,
 because the buffer already holds the new value. The DAT therefore leaves
 after the modify step, and the data pass after the DAT.
 
+The redirect keeps no state. The egress marks the read of a DAT header with
+``op`` ``NB_DAT_ATOMIC`` (``egr_lb_rd_atomic``), and the modify step answers
+a read from the old-value RAM exactly when it is so marked, is of beat 0 and
+names an MSHR. Every other read of an MSHR goes to the line buffer, whatever
+that MSHR did before. The tracker queues an atomic's DAT only after
+``mod_trk_done``, which follows the write of the old value, and a tracker
+retires only after its last DAT flit, so the row read is always that of the
+MSHR's present atomic. For example, if MSHR 7 ran an atomic and were freed
+without sending its DAT, a ReadShared that takes MSHR 7 next reads both
+beats from the buffer, because its header says ``NB_DAT_READ``. The row left
+behind is simply written again by the next atomic on MSHR 7 before its own
+DAT. No flag is kept that could outlive the atomic, so neither a beat-1 read
+nor a read by the next owner can get an old value. ``nb_amo_modify_chk``
+asserts that a redirected read is an atomic's beat-0 DAT, that every such
+read is redirected, and that it comes after that atomic's old-value write,
+with no allocation of the MSHR and no other DAT read of it in between.
+
 The I/O port (``nb_io_port``) has a write side, a read side, an issue unit
 and a slot pool. Each side keeps a four-entry burst table in address-channel
 order. The write side gathers W beats one line at a time, stages the line
@@ -1194,6 +1211,8 @@ Signal                          Type                   From, to     Meaning
 ``egr_lb_rd_valid``             logic                  egress,lb    buffer read for DAT (MSHR array)
 ``lb_egr_rd_ready``             logic                  lb,egress
 ``egr_lb_rd``                   nb_lb_rd_t             egress,lb
+``egr_lb_rd_atomic``            logic                  egress,lb    the read is an atomic's one-flit DAT, which the
+                                                                    modify step answers from its old-value RAM
 ``lb_egr_rdata_valid``          logic                  lb,egress
 ``lb_egr_rdata``                nb_lb_rdata_t          lb,egress
 ==============================  =====================  ===========  ==================================================

@@ -101,8 +101,13 @@ The unit testbenches each have their own model of the unit's rules.
    * - ``tb_amo_modify``
      - The modify step against a reference of every atomic operation, size
        and offset, merges partial and full, poison as read and forced, the
-       old-value DAT read, and random back-pressure on every ready. It fails
-       on the RTL before the fix of design review row M1
+       old-value DAT read, and random back-pressure on every ready. It also
+       makes reads that the slice does not make, to show that only an
+       atomic's own DAT is answered from the old value: an atomic freed with
+       its DAT unread, whose MSHR's next owner must read the line, and plain
+       reads of either beat ahead of an atomic's DAT. It fails on the RTL
+       before the fix of design review row M1, and on the RTL whose redirect
+       followed a per-MSHR flag instead of the DAT header
    * - ``tb_egress``
      - DAT and RSP merging from banks and trackers under L2 backpressure
    * - ``tb_mem_port``

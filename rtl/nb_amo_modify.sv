@@ -45,6 +45,7 @@ module nb_amo_modify
     input  logic         egr_lb_rd_valid,
     output logic         lb_egr_rd_ready,
     input  nb_lb_rd_t    egr_lb_rd,
+    input  logic         egr_lb_rd_atomic,
     output logic         lb_egr_rdata_valid,
     output nb_lb_rdata_t lb_egr_rdata,
     output logic         amo_lb_rd_valid,
@@ -321,16 +322,19 @@ module nb_amo_modify
   // Old values and the atomic DAT read
   // ---------------------------------------------------------------------------
 
-  nb_io_mshr_vec_t            old_ready_q;
-  logic                       old_write;
-  logic                       redirect;
-  logic                       redirect_q;
-  logic            [OldW-1:0] old_rdata;
+  // Only the atomic's own DAT read is redirected, and it is known by its
+  // header, not by any state kept here. The tracker queues that DAT after
+  // mod_trk_done, so the row always holds the value of the MSHR's present
+  // owner, and a later owner's reads go to the line.
+  logic            old_write;
+  logic            redirect;
+  logic            redirect_q;
+  logic [OldW-1:0] old_rdata;
 
   assign old_write = alu_out_valid && out_tag.atomic;
-  assign redirect = egr_lb_rd_valid && nb_is_mshr(
+  assign redirect = egr_lb_rd_valid && egr_lb_rd_atomic && !egr_lb_rd.beat && nb_is_mshr(
       egr_lb_rd.trk
-  ) && old_ready_q[egr_lb_rd.trk[NB_MSHR_W-1:0]];
+  );
 
   nb_ram_1r1w #(
       .DEPTH(NB_MSHRS),
@@ -347,17 +351,9 @@ module nb_amo_modify
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      old_ready_q <= '0;
-      redirect_q  <= 1'b0;
+      redirect_q <= 1'b0;
     end else begin
       redirect_q <= redirect;
-      for (int m = 0; m < NB_MSHRS; m++) begin
-        if (old_write && (out_tag.trk == nb_trk_t'(m))) begin
-          old_ready_q[m] <= 1'b1;
-        end else if (redirect && (egr_lb_rd.trk == nb_trk_t'(m))) begin
-          old_ready_q[m] <= 1'b0;
-        end
-      end
     end
   end
 

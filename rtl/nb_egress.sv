@@ -34,6 +34,7 @@ module nb_egress
     output logic         egr_lb_rd_valid,
     input  logic         lb_egr_rd_ready,
     output nb_lb_rd_t    egr_lb_rd,
+    output logic         egr_lb_rd_atomic,
     input  logic         lb_egr_rdata_valid,
     input  nb_lb_rdata_t lb_egr_rdata,
 
@@ -177,8 +178,10 @@ module nb_egress
   // A forced poison (a read that lost its owner to a damaged row) marks both beats
   assign {hdr_head_poison, hdr_head} = hdr_head_bits;
 
-  // An atomic result is one flit taken from beat 0
-  assign read_last       = (hdr_head.op == NB_DAT_ATOMIC) || read_beat_q;
+  // An atomic result is one flit taken from beat 0. The modify step answers
+  // that read, and only that one, from its old-value store.
+  assign egr_lb_rd_atomic = hdr_head.op == NB_DAT_ATOMIC;
+  assign read_last        = egr_lb_rd_atomic || read_beat_q;
 
   // Read data cannot be stalled, so ask only with a slot free for it
   assign egr_lb_rd_valid = !hdr_empty && (32'(trk_count) + 32'(inflight_q) < TrkBeats);

@@ -278,6 +278,7 @@ module nb_llc_slice
   logic         egr_lb_rd_valid;
   logic         lb_egr_rd_ready;
   nb_lb_rd_t    egr_lb_rd;
+  logic         egr_lb_rd_atomic;
   logic         lb_egr_rdata_valid;
   nb_lb_rdata_t lb_egr_rdata;
 
@@ -956,6 +957,7 @@ module nb_llc_slice
     .egr_lb_rd_valid   (egr_lb_rd_valid),
     .lb_egr_rd_ready   (lb_egr_rd_ready),
     .egr_lb_rd         (egr_lb_rd),
+    .egr_lb_rd_atomic  (egr_lb_rd_atomic),
     .lb_egr_rdata_valid(lb_egr_rdata_valid),
     .lb_egr_rdata      (lb_egr_rdata),
     .amo_lb_rd_valid   (amo_lb_rd_valid),
@@ -1119,6 +1121,7 @@ module nb_llc_slice
     .egr_lb_rd_valid       (egr_lb_rd_valid),
     .lb_egr_rd_ready       (lb_egr_rd_ready),
     .egr_lb_rd             (egr_lb_rd),
+    .egr_lb_rd_atomic      (egr_lb_rd_atomic),
     .lb_egr_rdata_valid    (lb_egr_rdata_valid),
     .lb_egr_rdata          (lb_egr_rdata),
     .slice_l2_dat_valid    (slice_l2_dat_valid),

@@ -15,7 +15,11 @@ module nb_amo_modify_chk
     input logic                            egr_lb_rd_valid,
     input logic                            lb_egr_rd_ready,
     input nb_lb_rd_t                       egr_lb_rd,
+    input logic                            egr_lb_rd_atomic,
     input logic                            redirect,
+    input logic                            old_write,
+    // nb_mod_tag_t at the ALU output
+    input logic            [ NB_TRK_W+2:0] out_tag,
     input nb_io_mshr_vec_t                 mod_trk_load,
     input logic                            mod_trk_done_valid,
     input nb_trk_t                         mod_trk_done_id,
@@ -59,9 +63,46 @@ module nb_amo_modify_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(u_out_fifo.full && u_alu.out_valid && !(alu_lb_wr_valid && lb_alu_wr_ready)));
 
-  // One slot load at a time; the atomic DAT is read from beat 0 only
+  // One slot load at a time
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mod_trk_load));
-  assert property (@(posedge clk) disable iff (!rst_n) redirect |-> !egr_lb_rd.beat);
+
+  // Old values. old_live_q is set for an MSHR once its present owner has
+  // written its old value, until that value is read or the MSHR is taken
+  // again at P0, which is the only way a tracker gets a new owner.
+  logic    [NB_MSHRS-1:0] old_live_q;
+  nb_trk_t                old_trk;
+  logic                   atomic_read;
+
+  assign old_trk     = out_tag[NB_TRK_W+2:3];
+  assign atomic_read = egr_lb_rd_valid && egr_lb_rd_atomic;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_live_q <= '0;
+    end else begin
+      for (int m = 0; m < NB_MSHRS; m++) begin
+        if (arb_mod_alloc_p0 && (arb_mod_alloc_id_p0 == NB_MSHR_W'(m))) begin
+          old_live_q[m] <= 1'b0;
+        end else if (old_write && (old_trk == nb_trk_t'(m))) begin
+          old_live_q[m] <= 1'b1;
+        end else if (redirect && (egr_lb_rd.trk == nb_trk_t'(m))) begin
+          old_live_q[m] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // A redirected read is exactly the one-beat DAT of an atomic, every such
+  // read is redirected, and it finds the old value of the MSHR's present
+  // atomic, read once
+  a_redirect_atomic_dat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    redirect |-> egr_lb_rd_valid && egr_lb_rd_atomic && !egr_lb_rd.beat);
+  a_atomic_dat_redirected :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_read |-> redirect);
+  a_atomic_dat_old_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    atomic_read |-> nb_is_mshr(egr_lb_rd.trk) && old_live_q[egr_lb_rd.trk[NB_MSHR_W-1:0]]);
   assert property (@(posedge clk) disable iff (!rst_n)
     (egr_lb_rd_valid && redirect) |-> lb_egr_rd_ready);
 

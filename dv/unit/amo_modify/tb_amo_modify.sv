@@ -39,6 +39,7 @@ module tb_amo_modify;
   logic                       egr_lb_rd_valid;
   logic                       lb_egr_rd_ready;
   nb_lb_rd_t                  egr_lb_rd;
+  logic                       egr_lb_rd_atomic;
   logic                       lb_egr_rdata_valid;
   nb_lb_rdata_t               lb_egr_rdata;
   logic                       amo_lb_rd_valid;
@@ -72,6 +73,7 @@ module tb_amo_modify;
       .egr_lb_rd_valid    (egr_lb_rd_valid),
       .lb_egr_rd_ready    (lb_egr_rd_ready),
       .egr_lb_rd          (egr_lb_rd),
+      .egr_lb_rd_atomic   (egr_lb_rd_atomic),
       .lb_egr_rdata_valid (lb_egr_rdata_valid),
       .lb_egr_rdata       (lb_egr_rdata),
       .amo_lb_rd_valid    (amo_lb_rd_valid),
@@ -165,6 +167,10 @@ module tb_amo_modify;
       "DAT read in the cycle after done",
       "plain read through the egress port",
       "plain read of an MSHR last used by an atomic",
+      "atomic retired with its DAT unread",
+      "plain read of an MSHR whose atomic left its DAT unread",
+      "plain beat-0 read of an atomic MSHR before its DAT",
+      "plain beat-1 read of an atomic MSHR before its DAT",
       "allocation in a slot load cycle",
       "reset under traffic",
       "two reads on the line buffer in one cycle, one held",
@@ -213,6 +219,7 @@ module tb_amo_modify;
   mshr_state_e  state          [NB_MSHRS];
   job_e         job            [NB_MSHRS];
   job_e         last_job       [NB_MSHRS];
+  bit           dat_unread     [NB_MSHRS];
   nb_amo_args_t args           [NB_MSHRS];
   nb_mod_ctl_t  ctl            [NB_MSHRS];
   int unsigned  want_at        [NB_MSHRS];
@@ -231,10 +238,11 @@ module tb_amo_modify;
   nb_io_wline_t stage          [NB_IO_SLOTS];
   bit           slot_busy      [NB_IO_SLOTS];
 
-  // Egress reads still to make
+  // Egress reads still to make. atomic marks the one-beat DAT of an atomic.
   typedef struct {
     int unsigned mshr;
     bit          beat;
+    bit          atomic;
   } egress_read_t;
 
   egress_read_t egress_q[$];
@@ -265,6 +273,8 @@ module tb_amo_modify;
   int unsigned  want_delay_max = 40;
   int unsigned  retire_delay_max = 20;
   int unsigned  p_egress = 60;
+  int unsigned  p_skip_dat = 10;
+  int unsigned  p_extra_read = 10;
   int unsigned  p_rd_ready = 70;
   int unsigned  p_wr_ready = 70;
   int unsigned  p_amo_ready = 70;
@@ -556,11 +566,12 @@ module tb_amo_modify;
 
     end else begin
       for (int b = 0; b < 2; b++) begin
-        egress_q.push_back('{mshr: m, beat: 1'(b)});
+        egress_q.push_back('{mshr: m, beat: 1'(b), atomic: 1'b0});
       end
       egress_left[m] = 2;
       if (last_job[m] == J_ATOMIC) begin
         count("plain read of an MSHR last used by an atomic");
+        if (dat_unread[m]) count("plain read of an MSHR whose atomic left its DAT unread");
       end
       state[m] = S_DONE;
       since[m] = cycle;
@@ -575,6 +586,9 @@ module tb_amo_modify;
 
   task automatic retire(int m);
     state[m] = S_FREE;
+    if (job[m] != J_ATOMIC) begin
+      dat_unread[m] = 1'b0;
+    end
     last_job[m] = job[m];
     if (job[m] == J_MERGE) begin
       slot_busy[ctl[m].slot] = 1'b0;
@@ -592,6 +606,7 @@ module tb_amo_modify;
       state[m] = S_FREE;
       job[m] = J_READ;
       last_job[m] = J_READ;
+      dat_unread[m] = 1'b0;
       egress_left[m] = 0;
     end
     for (int s = 0; s < NB_IO_SLOTS; s++) begin
@@ -625,6 +640,7 @@ module tb_amo_modify;
     end
     arb_mod_alloc_p0 <= 1'b0;
     egr_lb_rd_valid <= 1'b0;
+    egr_lb_rd_atomic <= 1'b0;
     lb_alu_rdata_valid <= 1'b0;
     lb_amo_rdata_valid <= 1'b0;
     lb_alu_wr_ready <= 1'b0;
@@ -694,8 +710,8 @@ module tb_amo_modify;
     if (egr_lb_rd_valid && lb_egr_rd_ready) begin
       automatic int m = int'(egr_lb_rd.trk);
       egress_due = 1'b1;
-      egress_due_read = '{mshr: m, beat: egr_lb_rd.beat};
-      egress_due_redirect = (job[m] == J_ATOMIC && !egr_lb_rd.beat);
+      egress_due_read = '{mshr: m, beat: egr_lb_rd.beat, atomic: egr_lb_rd_atomic};
+      egress_due_redirect = egr_lb_rd_atomic;
       egress_due_data = '{data: buf_data[m][egr_lb_rd.beat], poison: buf_poison[m][egr_lb_rd.beat]};
       if (egress_due_redirect) begin
         count("DAT read from the old value");
@@ -703,6 +719,10 @@ module tb_amo_modify;
         if (done_cycle[m] + 1 == cycle) count("DAT read in the cycle after done");
       end else begin
         count("plain read through the egress port");
+        if (job[m] == J_ATOMIC && egress_left[m] > 1) begin
+          count(egr_lb_rd.beat ? "plain beat-1 read of an atomic MSHR before its DAT" :
+                                 "plain beat-0 read of an atomic MSHR before its DAT");
+        end
       end
       egress_left[m] -= 1;
     end
@@ -776,11 +796,22 @@ module tb_amo_modify;
         done_cycle[m] = cycle;
         modify_done += 1;
         retire_at[m] = cycle + rnd_range(0, retire_delay_max);
+        egress_left[m] = 0;
         if (job[m] == J_ATOMIC) begin
-          egress_q.push_back('{mshr: m, beat: 1'b0});
-          egress_left[m] = 1;
-        end else begin
-          egress_left[m] = 0;
+          // Reads the slice does not make: an atomic that retires with its
+          // DAT unread, and plain reads of either beat ahead of that DAT.
+          // Only the DAT itself may be answered from the old value.
+          dat_unread[m] = chance(p_skip_dat);
+          if (dat_unread[m]) begin
+            count("atomic retired with its DAT unread");
+          end else begin
+            egress_q.push_back('{mshr: m, beat: 1'b0, atomic: 1'b1});
+            egress_left[m] = 1;
+            if (chance(p_extra_read)) begin
+              egress_q.push_back('{mshr: m, beat: 1'(rnd()), atomic: 1'b0});
+              egress_left[m] += 1;
+            end
+          end
         end
       end
     end
@@ -859,10 +890,12 @@ module tb_amo_modify;
     if (!egr_lb_rd_valid || lb_egr_rd_ready) begin
       egr_lb_rd_valid <= 1'b0;
       egr_lb_rd <= '{trk: nb_trk_t'(rnd()), beat: 1'b0};
+      egr_lb_rd_atomic <= 1'(rnd());
       if (egress_q.size() > 0 && chance(p_egress)) begin
         automatic int unsigned i = rnd_range(0, egress_q.size() - 1);
         egr_lb_rd_valid <= 1'b1;
         egr_lb_rd <= '{trk: nb_trk_t'(egress_q[i].mshr), beat: egress_q[i].beat};
+        egr_lb_rd_atomic <= egress_q[i].atomic;
         egress_q.delete(i);
       end
     end
@@ -917,6 +950,8 @@ module tb_amo_modify;
     want_delay_max = rnd_range(WantDelayMin, 80);
     retire_delay_max = rnd_range(0, 40);
     p_egress = rnd_range(20, 100);
+    p_skip_dat = rnd_range(0, 30);
+    p_extra_read = rnd_range(0, 30);
     p_rd_ready = rnd_range(15, 100);
     p_wr_ready = rnd_range(15, 100);
     p_amo_ready = rnd_range(15, 100);

@@ -31,6 +31,7 @@ module tb_egress;
   logic         egr_lb_rd_valid;
   logic         lb_egr_rd_ready;
   nb_lb_rd_t    egr_lb_rd;
+  logic         egr_lb_rd_atomic;
   logic         lb_egr_rdata_valid;
   nb_lb_rdata_t lb_egr_rdata;
   logic         slice_l2_dat_valid;
@@ -60,6 +61,7 @@ module tb_egress;
       .egr_lb_rd_valid       (egr_lb_rd_valid),
       .lb_egr_rd_ready       (lb_egr_rd_ready),
       .egr_lb_rd             (egr_lb_rd),
+      .egr_lb_rd_atomic      (egr_lb_rd_atomic),
       .lb_egr_rdata_valid    (lb_egr_rdata_valid),
       .lb_egr_rdata          (lb_egr_rdata),
       .slice_l2_dat_valid    (slice_l2_dat_valid),
@@ -147,6 +149,7 @@ module tb_egress;
 
   // Tracker side: one DAT in progress per MSHR
   bit          mshr_busy             [NB_MSHRS];
+  bit          mshr_atomic           [NB_MSHRS];
   nb_data_t    buf_data              [NB_MSHRS] [2];
   logic        buf_poison            [NB_MSHRS] [2];
   nb_trk_t     done_expect_q         [       $];
@@ -314,6 +317,11 @@ module tb_egress;
       automatic int m = int'(egr_lb_rd.trk);
       if (m >= NB_MSHRS || !mshr_busy[m]) begin
         fail($sformatf("buffer read of tracker %0d with no DAT in progress", m));
+      end else if (egr_lb_rd_atomic != mshr_atomic[m]) begin
+        fail($sformatf("buffer read of MSHR %0d beat %0d marked %0s", m, egr_lb_rd.beat,
+                       egr_lb_rd_atomic ? "atomic for a read DAT" : "not atomic for an atomic DAT"));
+      end else if (egr_lb_rd_atomic && egr_lb_rd.beat) begin
+        fail($sformatf("atomic DAT of MSHR %0d read from beat 1", m));
       end
     end
 
@@ -506,6 +514,7 @@ module tb_egress;
   task automatic start_tracker_dat(int m);
     bit atomic = chance(p_atomic);
     mshr_busy[m] = 1'b1;
+    mshr_atomic[m] = atomic;
     for (int beat = 0; beat < 2; beat++) begin
       buf_data[m][beat]   = rnd_data();
       buf_poison[m][beat] = chance(5);

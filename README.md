@@ -213,7 +213,6 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | top_range_top_of_space | A hang: a range clean whose end is the last line address never completes, because the walk's line counter wraps past the end of the address space. Not fixed |
 | top_flush_done_pending_write | Design review row MR1, a data fault seen by software. The flush's drain snapshots only memory writes whose AW was presented, so flush-rule writes held back by `WRITE_CAP` or behind a write of the same line are left out, and `FLUSH_DONE` rises with 7 of 8 such writes still without their B. Not fixed |
 | Maintenance status | Design review rows MR3 and MR4 (minor): the end of a damage-clear walk zeroes the damage status even when a mark was set behind the walk, and a reclaim walk that ends in the cycle of a new narrowing write raises the reclaim interrupt while the next walk is pending |
-| Atomic old-value redirect | `nb_amo_modify` answers an egress read of an MSHR from its old-value store while that MSHR's `old_ready` flag is set, and clears the flag only on that read. A beat-1 read, or a read by the MSHR's next owner before the atomic's DAT was read, would get the old value. The slice is not known to make either read, but no check shows that it cannot |
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
