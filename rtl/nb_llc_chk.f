@@ -17,3 +17,4 @@ rtl/chk/nb_sf_holder_chk.sv
 rtl/chk/nb_maint_chk.sv
 rtl/chk/nb_rst_sync_chk.sv
 rtl/chk/nb_regs_chk.sv
+rtl/chk/nb_ram_1r1w_chk.sv

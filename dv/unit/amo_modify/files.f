@@ -11,4 +11,5 @@ rtl/nb_amo_operands.sv
 rtl/nb_amo_modify.sv
 rtl/chk/nb_mem_fifo_chk.sv
 rtl/chk/nb_amo_modify_chk.sv
+rtl/chk/nb_ram_1r1w_chk.sv
 dv/unit/amo_modify/tb_amo_modify.sv

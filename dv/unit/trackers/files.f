@@ -18,4 +18,5 @@ rtl/nb_snoop_engine.sv
 rtl/nb_trackers.sv
 rtl/chk/nb_trackers_chk.sv
 rtl/chk/nb_trk_rec_chk.sv
+rtl/chk/nb_ram_1r1w_chk.sv
 dv/unit/trackers/tb_trackers.sv
