@@ -109,7 +109,8 @@ The unit testbenches each have their own model of the unit's rules.
        before the fix of design review row M1, and on the RTL whose redirect
        followed a per-MSHR flag instead of the DAT header
    * - ``tb_egress``
-     - DAT and RSP merging from banks and trackers under L2 backpressure
+     - DAT and RSP merging from banks and trackers under L2 backpressure,
+       and the atomic mark (``egr_lb_rd_atomic``) on every MSHR buffer read
    * - ``tb_mem_port``
      - The AXI master against a random AXI slave, which in some rounds, and
        in a phase of its own, takes no AW before the first W beat of its
@@ -140,10 +141,9 @@ array's own write port, so it finds a read of a row never written but not a
 wrong row or a wrong poison bit. The write wait bound is checked per array,
 and a WB header that moves to the other WBB array starts its count again. The
 checker holds the MSHR array to 8 cycles in the slice as well, where the I/O
-input is tied off and the bound is 7, and it has no read wait bound. No check
-looks for a read and a write of one row in the same cycle. The trackers avoid
-it by reading a buffer only after its done report, which we have read in the
-RTL but not checked.
+input is tied off and the bound is 7, and it has no read wait bound. A read
+and a write of one row in the same cycle are caught by ``nb_ram_1r1w_chk``
+(see `Reads of a row being written`_).
 
 ``tb_line_buf`` catches the first two with its copy of every line and checks
 the read bounds (7 in the MSHR array, 5 in a WBB array) per beat. The proofs
@@ -162,6 +162,52 @@ of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
 listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
 fail the run. Every build carries Verilator's line, branch and cover-point
 counters, so the same run also writes the coverage data (see `Coverage`_).
+
+Reads of a row being written
+----------------------------
+
+The simulation model of ``nb_ram_1r1w`` and its flop form return the old
+data when one row is read and written in the same cycle, but nothing shows
+that the ``fakeregfile`` macros do. ``nb_ram_1r1w_chk`` is bound to every
+instance of the wrapper and asserts that ``re`` and ``we`` are never both set
+for one address. We hold the instances that stay in flops to the same rule,
+because which form an instance gets depends only on its size (at most 4,096
+bits stay in flops), and the size changes with the build. The old-value
+store of the modify step, for example, would be cheaper as a macro, and the
+8-MSHR layout builds put other arrays in flops. No instance is allowed to
+depend on the flop behaviour, so any of them can move to a macro.
+
+The checker is in ``rtl/nb_llc_chk.f`` and in the lists of ``tb_amo_modify``,
+``tb_line_buf`` and ``tb_trackers``, so it runs in every top-level test and in
+those three unit testbenches. It covers the ten instances of the slice: the
+data and poison arrays of the three line-buffer arrays, the request store,
+the operand store, the old-value store and the I/O staging RAM. ``tb_ram``
+and ``tb_ram_tiles`` build without checkers, because they read and write one
+row in the same cycle on purpose to check the wrapper's model.
+
+It has not fired. It ran in all 102 lines of ``dv/tests/cases/top_tests.txt``
+on the RTL of the commit that added it, in a tb_top build without coverage
+counters, and in ``tb_amo_modify`` (seeds 1 to 5), ``tb_line_buf`` and
+``tb_trackers`` (seeds 1 to 3). 98 lines passed, and the other four are the
+tests of ``dv/tests/cases/known_issues.txt``, which stopped on their listed
+reasons, so the check covered them only up to that point. Two faults on
+copies of ``rtl/`` show that it can fire:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Fault on a copy
+     - Run and result
+   * - ``u_old_ram`` of ``nb_amo_modify`` read every cycle (``.re(1'b1)``
+       instead of ``.re(redirect)``). The read data is still used only
+       after a redirect, so nothing else changes.
+     - ``tb_amo_modify`` seed 1 stops on "row 39 read and written in the
+       same cycle". Without the checker the same copy passes.
+   * - The request store of ``nb_trk_req_store`` also read at allocation,
+       at the row being written.
+     - ``tb_trackers`` seed 1 stops on "row 0 read and written in the same
+       cycle" (``nb_trk_rec_chk`` also fails on it, on its store read rule).
 
 SF inclusion check
 ------------------

@@ -231,4 +231,4 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle checks two tag or SF errors of different kinds in one cycle, but no test brings a data, AXI, protocol or I/O error into the same cycle as another kind. From the ports that test cannot tell a choice within one cycle from the lower kind simply being reported first. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
 | SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
-| Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. No check looks for a read and a write of one row in one cycle (doc/verification.rst) |
+| Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. |
