@@ -213,7 +213,6 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | top_range_top_of_space | A hang: a range clean whose end is the last line address never completes, because the walk's line counter wraps past the end of the address space. Not fixed |
 | top_flush_done_pending_write | Design review row MR1, a data fault seen by software. The flush's drain snapshots only memory writes whose AW was presented, so flush-rule writes held back by `WRITE_CAP` or behind a write of the same line are left out, and `FLUSH_DONE` rises with 7 of 8 such writes still without their B. Not fixed |
 | Maintenance status | Design review rows MR3 and MR4 (minor): the end of a damage-clear walk zeroes the damage status even when a mark was set behind the walk, and a reclaim walk that ends in the cycle of a new narrowing write raises the reclaim interrupt while the next walk is pending |
-| Atomic old-value redirect | `nb_amo_modify` answers an egress read of an MSHR from its old-value store while that MSHR's `old_ready` flag is set, and clears the flag only on that read. A beat-1 read, or a read by the MSHR's next owner before the atomic's DAT was read, would get the old value. The slice is not known to make either read, but no check shows that it cannot |
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
@@ -232,4 +231,4 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle checks two tag or SF errors of different kinds in one cycle, but no test brings a data, AXI, protocol or I/O error into the same cycle as another kind. From the ports that test cannot tell a choice within one cycle from the lower kind simply being reported first. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
 | SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
-| Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. No check looks for a read and a write of one row in one cycle (doc/verification.rst) |
+| Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. |
