@@ -4,9 +4,8 @@
 // cycle and its bound. A step's bound is a stage bound of trk_stage, the
 // retirement hold of trk_line (checked there to its depth only), or a limit
 // of the fair environment of trk_bound, each in the same words as there. The proof checks
-// that every flow ends within LIFE_MAX. It does not tie the steps to the
-// tracker file: which steps a flow takes, and that they do not overlap in a
-// way that adds, is still read off the RTL by hand.
+// that every flow ends within LIFE_MAX. Which stages a tracker's life
+// enters is checked against the same flows by trk_life.
 
 module nb_trk_sum_formal
   import nb_pkg::*;
@@ -101,48 +100,41 @@ module nb_trk_sum_formal
   localparam stage_t Nothing  = '{StepEnd, StepEnd, StepEnd, StepEnd,
                                   StepEnd, StepEnd, StepEnd, StepEnd};
 
-  // Flows of the decision table, each the longest order of its stages
+  // Flows of the decision table, each the longest order of its stages, from
+  // the table that the life proof and its checker read too
   typedef stage_t flow_t[10];
+  typedef flow_t flow_table_t[nb_trk_flow_pkg::NB_FLOWS];
 
-  localparam int unsigned Flows = 18;
-  localparam flow_t FlowTable[Flows] = '{
-    // ReadShared hit: DAT from the bank, CompAck
-    '{First, HitAck, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // ReadUnique miss: snoops, memory read, DAT
-    '{First, Snoops, MemRead, DatAck, Retire, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // ReadShared from an owner that answers without data, then a cleanup pass
-    '{First, Snoops, MemRead, DatAck, Later, Retire, Nothing, Nothing, Nothing, Nothing},
-    // ReadShared from a dirty owner: DAT, write to memory, cleanup pass
-    '{First, Snoops, DatAck, MemWrite, Later, Retire, Nothing, Nothing, Nothing, Nothing},
-    // Read that forwards from a WBB
-    '{First, MemRead, DatAck, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Upgrade
-    '{First, Snoops, RspAck, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Atomic whose owner answers without data, the longest
-    '{First, Snoops, MemRead, Modify, DatAck, Later, MemWrite, Retire, Nothing, Nothing},
-    // Atomic that hits the LLC and allocates by its data pass
-    '{First, Snoops, Owed, Modify, DatAck, Later, Owed, Retire, Nothing, Nothing},
-    // I/O write from memory
-    '{First, Snoops, MemRead, Modify, Later, MemWrite, Retire, Nothing, Nothing, Nothing},
-    // Misaligned atomic
-    '{First, Rsp, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // I/O read from a dirty owner, with a cleanup pass
-    '{First, Snoops, Owed, MemWrite, Later, Retire, Nothing, Nothing, Nothing, Nothing},
-    // Maintenance line operation with a dirty answer
-    '{First, Snoops, Later, MemWrite, Retire, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Maintenance line operation that writes an LLC copy to memory
-    '{First, Owed, MemWrite, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // WriteBack: data in, WbAck, write to memory, pinned by a forwarding read
-    '{Owed, First, Rsp, MemWrite, Pinned, Retire, Nothing, Nothing, Nothing, Nothing},
-    // EvictNotice
-    '{First, Rsp, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Dirty LLC victim, pinned by a forwarding read
-    '{Owed, MemWrite, Pinned, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Back-invalidation with dirty data, to memory, pinned
-    '{Snoops, Later, MemWrite, Pinned, Retire, Nothing, Nothing, Nothing, Nothing, Nothing},
-    // Back-invalidation with dirty data, into the LLC
-    '{Snoops, Later, Owed, Retire, Nothing, Nothing, Nothing, Nothing, Nothing, Nothing}
-  };
+  localparam int unsigned Flows = nb_trk_flow_pkg::NB_FLOWS;
+
+  function automatic stage_t steps_of(nb_trk_flow_pkg::nb_stage_e stage);
+    case (stage)
+      nb_trk_flow_pkg::NB_STAGE_FIRST:     return First;
+      nb_trk_flow_pkg::NB_STAGE_SNOOPS:    return Snoops;
+      nb_trk_flow_pkg::NB_STAGE_MEM_READ:  return MemRead;
+      nb_trk_flow_pkg::NB_STAGE_MODIFY:    return Modify;
+      nb_trk_flow_pkg::NB_STAGE_DAT_ACK:   return DatAck;
+      nb_trk_flow_pkg::NB_STAGE_RSP:       return Rsp;
+      nb_trk_flow_pkg::NB_STAGE_RSP_ACK:   return RspAck;
+      nb_trk_flow_pkg::NB_STAGE_MEM_WRITE: return MemWrite;
+      nb_trk_flow_pkg::NB_STAGE_OWED:      return Owed;
+      nb_trk_flow_pkg::NB_STAGE_HIT_ACK:   return HitAck;
+      nb_trk_flow_pkg::NB_STAGE_LATER:     return Later;
+      nb_trk_flow_pkg::NB_STAGE_PINNED:    return Pinned;
+      nb_trk_flow_pkg::NB_STAGE_RETIRE:    return Retire;
+      default:                             return Nothing;
+    endcase
+  endfunction
+
+  function automatic flow_table_t flow_steps();
+    flow_table_t table_steps;
+    for (int f = 0; f < Flows; f++) begin
+      for (int s = 0; s < 10; s++) table_steps[f][s] = steps_of(nb_trk_flow_pkg::NB_FLOW_TABLE[f][s]);
+    end
+    return table_steps;
+  endfunction
+
+  localparam flow_table_t FlowTable = flow_steps();
 
   // ---------------------------------------------------------------------
   // Walk
@@ -207,7 +199,7 @@ module nb_trk_sum_formal
   // Every step ends within its bound: the stage lemmas and the fair
   // environment
   always_comb begin
-    assume (any_flow < Flows);
+    assume (32'(any_flow) < Flows);
     if (started && !done_q) assume (32'(step_age_q) < bound(step));
   end
 
