@@ -532,21 +532,31 @@ module nb_trk_formal
   assign owner_mask = nb_core_mask_t'(1) << any_owner_core;
   assign p4_tracked = p4_q.valid && p4_q.kind != IssueSetway;
 
-  always_comb begin
+  // One row of the decision table for an operation, as the harness draws it
+  typedef struct packed {
+    logic         ok;
+    nb_trk_plan_t plan;
+  } plan_row_t;
+
+  function automatic plan_row_t plan_row(nb_pipe_opcode_e op, logic [3:0] flow, logic [1:0] source,
+                                         nb_core_mask_t row_targets, nb_core_mask_t row_owner,
+                                         logic fwd, nb_trk_t fwd_wbb);
+    nb_trk_plan_t plan;
+    logic         plan_ok;
     plan    = '0;
     plan_ok = 1'b1;
-    case (p4_q.op)
+    case (op)
       NB_OP_READ_SHARED, NB_OP_READ_UNIQUE, NB_OP_UPGRADE: begin
         plan.own_sf       = 1'b1;
         plan.wait_compack = 1'b1;
         plan.send_dat     = 1'b1;
         plan.grant        = NB_MESI_E;
-        case (any_flow)
+        case (flow)
           // LLC hit, no owner
           4'd0: begin
-            plan.snoop_targets = p4_q.op == NB_OP_READ_SHARED ? '0 : targets;
+            plan.snoop_targets = op == NB_OP_READ_SHARED ? '0 : row_targets;
             plan.snoop_op      = NB_SNP_INVALIDATE;
-            if (p4_q.op == NB_OP_READ_SHARED) begin
+            if (op == NB_OP_READ_SHARED) begin
               plan.send_dat   = 1'b0;
               plan.dat_by_hit = 1'b1;
               plan.grant_c4   = 1'b1;
@@ -557,30 +567,30 @@ module nb_trk_formal
           end
           // Miss, no owner
           4'd1: begin
-            plan.snoop_targets = p4_q.op == NB_OP_READ_SHARED ? '0 : targets;
+            plan.snoop_targets = op == NB_OP_READ_SHARED ? '0 : row_targets;
             plan.snoop_op      = NB_SNP_INVALIDATE;
             plan.mem_read      = 1'b1;
           end
           // Owner supplies the line
           4'd2: begin
-            plan.snoop_targets      = owner_mask;
+            plan.snoop_targets      = row_owner;
             plan.snoop_owner        = 1'b1;
-            plan.snoop_op           = p4_q.op == NB_OP_READ_SHARED ? NB_SNP_SHARED :
+            plan.snoop_op           = op == NB_OP_READ_SHARED ? NB_SNP_SHARED :
                                                                      NB_SNP_INVALIDATE;
-            plan.mem_write_if_dirty = p4_q.op == NB_OP_READ_SHARED;
-            plan.grant_m_if_dirty   = p4_q.op != NB_OP_READ_SHARED;
+            plan.mem_write_if_dirty = op == NB_OP_READ_SHARED;
+            plan.grant_m_if_dirty   = op != NB_OP_READ_SHARED;
           end
           // Forward from a draining WBB
           4'd3: begin
-            plan_ok       = p4_q.fwd && p4_q.op != NB_OP_UPGRADE;
+            plan_ok       = fwd && op != NB_OP_UPGRADE;
             plan.fwd_valid = 1'b1;
-            plan.fwd_wbb   = p4_q.fwd_wbb;
+            plan.fwd_wbb   = fwd_wbb;
           end
           // Upgrade from a core in presence
           4'd4: begin
-            plan_ok            = p4_q.op == NB_OP_UPGRADE;
+            plan_ok            = op == NB_OP_UPGRADE;
             plan.send_dat      = 1'b0;
-            plan.snoop_targets = targets;
+            plan.snoop_targets = row_targets;
             plan.snoop_op      = NB_SNP_INVALIDATE;
             plan.send_rsp      = 1'b1;
             plan.rsp_op        = NB_RSP_UPGRADE_GRANT;
@@ -594,23 +604,23 @@ module nb_trk_formal
       end
 
       NB_OP_ATOMIC, NB_OP_IO_WRITE: begin
-        case (any_flow)
+        case (flow)
           // Gather the line, modify it, place it by a data pass
           4'd0: begin
-            plan.snoop_targets = any_source == 2'd0 ? owner_mask : targets;
-            plan.snoop_owner   = any_source == 2'd0;
+            plan.snoop_targets = source == 2'd0 ? row_owner : row_targets;
+            plan.snoop_owner   = source == 2'd0;
             plan.snoop_op      = NB_SNP_INVALIDATE;
-            plan.bank_read     = any_source == 2'd1;
-            plan.own_llc       = any_source == 2'd1;
-            plan.mem_read      = any_source == 2'd2;
+            plan.bank_read     = source == 2'd1;
+            plan.own_llc       = source == 2'd1;
+            plan.mem_read      = source == 2'd2;
             plan.modify        = 1'b1;
             plan.data_pass     = 1'b1;
-            plan.send_dat      = p4_q.op == NB_OP_ATOMIC;
-            plan_ok            = any_source != 2'd3 || p4_q.op == NB_OP_IO_WRITE;
+            plan.send_dat      = op == NB_OP_ATOMIC;
+            plan_ok            = source != 2'd3 || op == NB_OP_IO_WRITE;
           end
           // Misaligned or reserved atomic
           4'd1: begin
-            plan_ok       = p4_q.op == NB_OP_ATOMIC;
+            plan_ok       = op == NB_OP_ATOMIC;
             plan.send_rsp = 1'b1;
             plan.rsp_op   = NB_RSP_ERROR;
           end
@@ -621,9 +631,9 @@ module nb_trk_formal
 
       NB_OP_IO_READ: begin
         plan.io_read = 1'b1;
-        case (any_flow)
+        case (flow)
           4'd0: begin
-            plan.snoop_targets      = owner_mask;
+            plan.snoop_targets      = row_owner;
             plan.snoop_owner        = 1'b1;
             plan.snoop_op           = NB_SNP_SHARED;
             plan.mem_write_if_dirty = 1'b1;
@@ -635,9 +645,9 @@ module nb_trk_formal
       end
 
       NB_OP_MAINT_LINE: begin
-        case (any_flow)
+        case (flow)
           4'd0: begin
-            plan.snoop_targets      = targets;
+            plan.snoop_targets      = row_targets;
             plan.snoop_op           = NB_SNP_INVALIDATE;
             plan.data_pass_if_dirty = 1'b1;
           end
@@ -653,7 +663,7 @@ module nb_trk_formal
       NB_OP_WRITE_BACK: begin
         plan.send_rsp = 1'b1;
         plan.rsp_op   = NB_RSP_WB_ACK;
-        case (any_flow)
+        case (flow)
           4'd0: ;
           4'd1: begin
             plan.bank_write = 1'b1;
@@ -674,7 +684,7 @@ module nb_trk_formal
       end
 
       NB_OP_DATA_WRITE: begin
-        case (any_flow)
+        case (flow)
           4'd0: begin
             plan.bank_write = 1'b1;
             plan.own_llc    = 1'b1;
@@ -688,7 +698,29 @@ module nb_trk_formal
       // Cleanup and anything else: no further work
       default: ;
     endcase
+    return '{ok: plan_ok, plan: plan};
+  endfunction
+
+  always_comb begin
+    plan_row_t row;
+    row     = plan_row(p4_q.op, any_flow, any_source, targets, owner_mask, p4_q.fwd, p4_q.fwd_wbb);
+    plan    = row.plan;
+    plan_ok = row.ok;
   end
+
+  function automatic nb_trk_plan_t victim_plan_of(logic back_inval, nb_core_mask_t row_targets);
+    nb_trk_plan_t plan;
+    plan = '0;
+    if (back_inval) begin
+      plan.snoop_targets      = row_targets;
+      plan.snoop_op           = NB_SNP_INVALIDATE;
+      plan.data_pass_if_dirty = 1'b1;
+    end else begin
+      plan.bank_read = 1'b1;
+      plan.mem_write = 1'b1;
+    end
+    return plan;
+  endfunction
 
   // A spare becomes a dirty LLC victim or a back-invalidation of another
   // line in the same set, never of a line whose live tracker owns the way
@@ -698,15 +730,7 @@ module nb_trk_formal
     victim_rec.line     = victim_line;
     victim_rec.op       = any_back_inval ? NB_OP_DATA_WRITE : NB_OP_WRITE_BACK;
     victim_rec.src      = NB_SRC_TRACKER;
-    victim_plan         = '0;
-    if (any_back_inval) begin
-      victim_plan.snoop_targets      = targets;
-      victim_plan.snoop_op           = NB_SNP_INVALIDATE;
-      victim_plan.data_pass_if_dirty = 1'b1;
-    end else begin
-      victim_plan.bank_read = 1'b1;
-      victim_plan.mem_write = 1'b1;
-    end
+    victim_plan         = victim_plan_of(any_back_inval, targets);
   end
 
   logic victim_ok;
@@ -1431,6 +1455,319 @@ module nb_trk_formal
   for (genvar t = 0; t < NT; t++) begin : g_bound
     always_ff @(posedge clk) begin
       if (rst_n) assert (life_age_q[t] < LIFE_MAX);
+    end
+  end
+`endif
+
+  // ---------------------------------------------------------------------
+  // Stages that each life enters, against the flows that trk_sum adds up
+
+`ifdef NB_PROVE_LIFE
+  nb_trk_flow_pkg::nb_life_t life_q   [NT];
+  logic                      planned_q[NT];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        life_q[t]    <= '0;
+        planned_q[t] <= 1'b0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        logic pass_plan;
+        logic made;
+        logic fresh;
+        pass_plan = u_dut.ev_upd[t] && !pipe_trk_upd_plan_p4.repass;
+        made      = u_dut.ev_p4_alloc[t];
+        fresh     = u_dut.ev_arb_alloc[t] || u_dut.ev_ing_alloc[t] || u_dut.ev_spare_take[t];
+        life_q[t] <= nb_trk_flow_pkg::nb_life_step(
+            life_q[t], planned_q[t], fresh,
+            u_dut.ev_ing_alloc[t] && ing_trk_wbb_rec.op == NB_OP_WRITE_BACK, pass_plan, made,
+            made ? pipe_trk_alloc_plan_p4 : pipe_trk_upd_plan_p4,
+            u_dut.ev_rd_load[t] || u_dut.ev_copy_load[t], u_dut.ev_mod_load[t],
+            u_dut.ev_dat_load[t], u_dut.ev_rsp_load[t],
+            u_dut.rsp_msg[t].op == NB_RSP_UPGRADE_GRANT, u_dut.ev_wr_load[t], u_dut.ev_pin[t]);
+        if (fresh) planned_q[t] <= 1'b0;
+        else if (pass_plan || made) planned_q[t] <= 1'b1;
+      end
+    end
+  end
+
+  // Decision-table row of each plan of a life, the first and the later one
+  typedef struct packed {
+    logic            made;
+    logic            back_inval;
+    nb_pipe_opcode_e op;
+    logic [3:0]      flow;
+    logic [1:0]      source;
+    logic [1:0]      targets;
+    logic            owner;
+    logic            fwd;
+  } life_row_t;
+
+  life_row_t row_q[NT][2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NT; t++) begin
+        row_q[t][0] <= '0;
+        row_q[t][1] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NT; t++) begin
+        life_row_t row;
+        row            = '0;
+        row.made       = u_dut.ev_p4_alloc[t];
+        row.back_inval = any_back_inval;
+        row.op         = p4_q.op;
+        row.flow       = any_flow;
+        row.source     = any_source;
+        row.targets    = any_targets;
+        row.owner      = any_owner_core;
+        row.fwd        = p4_q.fwd;
+        if (u_dut.ev_p4_alloc[t]) row_q[t][0] <= row;
+        else if (u_dut.ev_upd[t] && !pipe_trk_upd_plan_p4.repass) row_q[t][planned_q[t]] <= row;
+      end
+    end
+  end
+
+  function automatic plan_row_t row_plan(life_row_t row);
+    if (row.made) begin
+      return '{ok: !row.back_inval || row.targets != '0,
+               plan: victim_plan_of(row.back_inval, nb_core_mask_t'(row.targets))};
+    end
+    return plan_row(row.op, row.flow, row.source, nb_core_mask_t'(row.targets),
+                    nb_core_mask_t'(1) << row.owner, row.fwd, '0);
+  endfunction
+
+  // Stages a plan can start, at most once each except the owed ones
+  function automatic logic life_allowed(nb_trk_flow_pkg::nb_life_t life, logic half,
+                                        nb_trk_plan_t plan, logic mshr, logic wb_data);
+    logic [1:0] owed;
+    logic       ok;
+    owed = 2'(plan.bank_read) + 2'(plan.bank_write) + 2'(plan.io_read) + 2'(wb_data);
+    ok   = 1'b1;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_SNOOPS] > 2'(plan.snoop_targets != '0)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_OWED] > owed) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_HIT_ACK] > 2'(plan.dat_by_hit)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_MEM_READ] >
+        2'(plan.mem_read || plan.fwd_valid || (plan.snoop_owner && mshr))) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_MODIFY] > 2'(plan.modify && mshr)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_DAT_ACK] > 2'(plan.send_dat && mshr)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_RSP] >
+        2'(plan.send_rsp && plan.rsp_op != NB_RSP_UPGRADE_GRANT)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_RSP_ACK] >
+        2'(plan.send_rsp && plan.rsp_op == NB_RSP_UPGRADE_GRANT)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_MEM_WRITE] >
+        2'(plan.mem_write || plan.mem_write_if_dirty)) ok = 1'b0;
+    if (life[half][nb_trk_flow_pkg::NB_STAGE_PINNED] >
+        2'(!mshr && (plan.mem_write || plan.bank_write))) ok = 1'b0;
+    return ok;
+  endfunction
+
+  for (genvar t = 0; t < NT; t++) begin : g_life
+    always_ff @(posedge clk) begin
+      if (rst_n) life_fits : assert (nb_trk_flow_pkg::nb_life_fits(life_q[t]));
+    end
+  end
+
+  // The record alone is not inductive, so we also assert that the life
+  // still fits once every stage that the tracker table can still start has
+  // been entered. An owner's answer brings either a memory read (no data)
+  // or a memory write (dirty data), and a data pass brings either a bank
+  // write or a memory write, so the four outcomes are checked apart.
+  localparam nb_trk_flow_pkg::nb_stage_e StageLater = nb_trk_flow_pkg::NB_STAGE_LATER;
+
+  nb_trk_flow_pkg::nb_life_t life_ahead[NT][4];
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      logic after;
+      logic outstanding;
+      logic owner_open;
+      logic dirty_open;
+      logic cleanup_open;
+      logic dwrite_open;
+      logic later_flight;
+      logic dwrite_any;
+      logic pin_open;
+      logic write_now;
+      logic write_dirty;
+      after        = life_q[t][0][StageLater] != 2'd0;
+      outstanding  = u_dut.u_snoop.left_q[t] != '0 || u_dut.u_table.snp_wait_q[t] != '0;
+      owner_open   = t < NB_MSHRS && u_dut.u_table.snoop_owner_q[t] && outstanding;
+      dirty_open   = outstanding && u_dut.keep_data[t];
+      cleanup_open = u_dut.u_table.cleanup_q[t] || (outstanding && !u_dut.u_table.snoop_inv_q[t]);
+      dwrite_open  = u_dut.u_table.dpass_need_q[t] ||
+                     (u_dut.u_table.dpass_cond_q[t] && (u_dut.u_table.dirty_q[t] || dirty_open));
+      later_flight = planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] || u_dut.in_pipe[t] ||
+                                      u_dut.u_table.retry_q[t]);
+      dwrite_any   = dwrite_open || (later_flight && u_dut.pass_op[t] == NB_OP_DATA_WRITE);
+      pin_open     = is_wbb(nb_trk_t'(t)) && !succ_valid[t] && u_dut.u_table.drain_q[t];
+      write_now    = (u_dut.u_table.wr_need_q[t] ||
+                      (u_dut.u_table.wr_cond_q[t] && u_dut.u_table.dirty_q[t])) &&
+                     !u_dut.u_table.wr_issued_q[t];
+      write_dirty  = u_dut.u_table.wr_cond_q[t] && !u_dut.u_table.dirty_q[t] &&
+                     !u_dut.u_table.wr_issued_q[t] && dirty_open;
+
+      for (int outcome = 0; outcome < 4; outcome++) begin
+        nb_trk_flow_pkg::nb_life_t ahead;
+        ahead = life_q[t];
+        if (u_dut.u_table.rd_need_q[t] && !u_dut.u_table.rd_issued_q[t]) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MEM_READ);
+        end
+        if (u_dut.u_table.copy_need_q[t] && !u_dut.u_table.copy_issued_q[t]) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MEM_READ);
+        end
+        if (outcome[0] == 1'b0 && owner_open) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MEM_READ);
+        end
+        if (u_dut.u_table.mod_need_q[t] && !u_dut.u_table.mod_issued_q[t]) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MODIFY);
+        end
+        if (u_dut.u_table.dat_need_q[t] && !u_dut.u_table.dat_issued_q[t]) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_DAT_ACK);
+        end
+        if (u_dut.u_table.rsp_need_q[t] && !u_dut.u_table.rsp_issued_q[t]) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after,
+                                               u_dut.rsp_msg[t].op == NB_RSP_UPGRADE_GRANT ?
+                                               nb_trk_flow_pkg::NB_STAGE_RSP_ACK :
+                                               nb_trk_flow_pkg::NB_STAGE_RSP);
+        end
+        if (write_now || (outcome[0] == 1'b1 && write_dirty)) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MEM_WRITE);
+        end
+        if (pin_open) ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_PINNED);
+
+        // Later passes and the plan a data pass brings
+        if (later_flight) ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b0, StageLater);
+        if (cleanup_open) ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b0, StageLater);
+        if (dwrite_open) ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b0, StageLater);
+        if (dwrite_any) begin
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b1, outcome[1] ?
+                                               nb_trk_flow_pkg::NB_STAGE_MEM_WRITE :
+                                               nb_trk_flow_pkg::NB_STAGE_OWED);
+          if (is_wbb(nb_trk_t'(t)) && !succ_valid[t]) begin
+            ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b1, nb_trk_flow_pkg::NB_STAGE_PINNED);
+          end
+        end
+        life_ahead[t][outcome] = ahead;
+      end
+    end
+  end
+
+  // Stages other than a WriteBack's data need a plan
+  function automatic logic life_empty(nb_trk_flow_pkg::nb_life_t life, int t);
+    nb_trk_flow_pkg::nb_life_t rest;
+    rest = life;
+    rest[0][nb_trk_flow_pkg::NB_STAGE_OWED] = '0;
+    return rest == '0 && life[0][nb_trk_flow_pkg::NB_STAGE_OWED] <=
+                         2'(is_wbb(nb_trk_t'(t)) && u_dut.pass_op[t] == NB_OP_WRITE_BACK);
+  endfunction
+
+  function automatic logic life_pinned(nb_trk_flow_pkg::nb_life_t life);
+    return life[0][nb_trk_flow_pkg::NB_STAGE_PINNED] != '0 ||
+           life[1][nb_trk_flow_pkg::NB_STAGE_PINNED] != '0;
+  endfunction
+
+  logic      after_now[NT];
+  logic      snoop_open[NT];
+  life_row_t row_now[NT];
+  nb_trk_plan_t plan_now[NT];
+
+  always_comb begin
+    for (int t = 0; t < NT; t++) begin
+      after_now[t]  = life_q[t][0][StageLater] != '0;
+      snoop_open[t] = u_dut.u_snoop.left_q[t] != '0 || u_dut.u_table.snp_wait_q[t] != '0;
+      row_now[t]    = row_q[t][after_now[t]];
+      plan_now[t]   = row_plan(row_now[t]).plan;
+    end
+  end
+
+
+  function automatic logic one_core(nb_core_mask_t cores);
+    return (cores & (cores - 1'b1)) == '0;
+  endfunction
+
+  // The tracker file's own copy of P1 matches the pipe model
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      life_p1_alloc : assert (u_dut.p1_alloc_q == (p1_q.valid && p1_q.kind == IssueAlloc));
+      life_p1_grant : assert (u_dut.p1_grant_q == (p1_q.valid && p1_q.kind == IssueGrant));
+      life_p1_id : assert (!(u_dut.p1_alloc_q || u_dut.p1_grant_q) || u_dut.p1_id_q == p1_q.trk);
+      life_p1_spare : assert (u_dut.p1_spare_q == (p1_q.valid && p1_q.spare) &&
+                              (!u_dut.p1_spare_q || u_dut.p1_spare_id_q == p1_q.spare_id));
+    end
+  end
+
+  for (genvar t = 0; t < NT; t++) begin : g_ahead
+    always_ff @(posedge clk) begin
+      if (rst_n) begin
+        life_ahead_a_bank : assert (nb_trk_flow_pkg::nb_life_fits(life_ahead[t][0]));
+        life_ahead_b_bank : assert (nb_trk_flow_pkg::nb_life_fits(life_ahead[t][1]));
+        life_ahead_a_mem : assert (nb_trk_flow_pkg::nb_life_fits(life_ahead[t][2]));
+        life_ahead_b_mem : assert (nb_trk_flow_pkg::nb_life_fits(life_ahead[t][3]));
+        life_planned : assert (!busy_q[t] || planned_q[t] == passed_q[t]);
+        life_unplanned : assert (planned_q[t] ||
+                                 (life_empty(life_q[t], t) &&
+                                  !(u_dut.u_table.rd_need_q[t] || u_dut.u_table.copy_need_q[t] ||
+                                    u_dut.u_table.mod_need_q[t] || u_dut.u_table.dat_need_q[t] ||
+                                    u_dut.u_table.rsp_need_q[t] || u_dut.u_table.wr_need_q[t] ||
+                                    u_dut.u_table.wr_cond_q[t] || u_dut.u_table.drain_q[t] ||
+                                    u_dut.u_table.snoop_owner_q[t])));
+        life_first : assert (t >= NB_MSHRS ||
+                             planned_q[t] == (life_q[t][0][nb_trk_flow_pkg::NB_STAGE_FIRST] != '0));
+        life_halves : assert (life_q[t][1] == '0 || life_q[t][0][StageLater] != '0);
+        life_write_cond : assert (!u_dut.u_table.wr_cond_q[t] || u_dut.u_table.drain_cond_q[t]);
+        life_read_issued : assert (!u_dut.u_table.rd_issued_q[t] || u_dut.u_table.rd_need_q[t]);
+        life_modify_issued : assert (!u_dut.u_table.mod_issued_q[t] || u_dut.u_table.mod_need_q[t]);
+        life_row_first : assert (!planned_q[t] || row_plan(row_q[t][0]).ok);
+        life_row_later : assert (life_q[t][0][StageLater] == '0 || row_plan(row_q[t][1]).ok);
+        life_first_half : assert (!planned_q[t] ||
+                                  life_allowed(life_q[t], 1'b0, row_plan(row_q[t][0]).plan,
+                                               t < NB_MSHRS,
+                                               is_wbb(nb_trk_t'(t)) && !row_q[t][0].made &&
+                                               row_q[t][0].op == NB_OP_WRITE_BACK));
+        life_later_half : assert (life_q[t][0][StageLater] == '0 ||
+                                  life_allowed(life_q[t], 1'b1, row_plan(row_q[t][1]).plan,
+                                               t < NB_MSHRS, 1'b0));
+        life_flag_read : assert (!planned_q[t] || !(u_dut.u_table.rd_need_q[t] && !(plan_now[t].mem_read || plan_now[t].snoop_owner)));
+        life_flag_copy : assert (!planned_q[t] || !(u_dut.u_table.copy_need_q[t] && !plan_now[t].fwd_valid));
+        life_flag_modify : assert (!planned_q[t] || !(u_dut.u_table.mod_need_q[t] && !plan_now[t].modify));
+        life_flag_dat : assert (!planned_q[t] || !(u_dut.u_table.dat_need_q[t] && !plan_now[t].send_dat));
+        life_flag_rsp : assert (!planned_q[t] || !(u_dut.u_table.rsp_need_q[t] && !(plan_now[t].send_rsp && u_dut.rsp_msg[t].op == plan_now[t].rsp_op)));
+        life_flag_write : assert (!planned_q[t] || !(u_dut.u_table.wr_need_q[t] && !plan_now[t].mem_write));
+        life_flag_write_cond : assert (!planned_q[t] || !(u_dut.u_table.wr_cond_q[t] && !plan_now[t].mem_write_if_dirty));
+        life_flag_owner : assert (!planned_q[t] || !(u_dut.u_table.snoop_owner_q[t] && !plan_now[t].snoop_owner));
+        life_flag_snoop_targets : assert (!planned_q[t] || !(((u_dut.u_snoop.left_q[t] | u_dut.u_table.snp_wait_q[t]) & ~plan_now[t].snoop_targets) != '0));
+        life_flag_snoop_kept : assert (!planned_q[t] || !(snoop_open[t] && !u_dut.u_table.snoop_inv_q[t] && plan_now[t].snoop_op == NB_SNP_INVALIDATE));
+        life_flag_snoop_inv : assert (!planned_q[t] || !(snoop_open[t] && u_dut.u_table.snoop_inv_q[t] && plan_now[t].snoop_op != NB_SNP_INVALIDATE));
+        life_flag_drain : assert (!planned_q[t] || !(u_dut.u_table.drain_q[t] && !(plan_now[t].mem_write || plan_now[t].bank_write)));
+        life_flag_dpass : assert (!planned_q[t] || !(u_dut.u_table.dpass_need_q[t] && !plan_now[t].data_pass));
+        life_flag_dpass_cond : assert (!planned_q[t] || !(u_dut.u_table.dpass_cond_q[t] && !plan_now[t].data_pass_if_dirty));
+        life_flag_hit : assert (!planned_q[t] || !(u_dut.u_table.dat_by_hit_q[t] && !plan_now[t].dat_by_hit));
+        life_owner_read : assert (!(u_dut.u_table.snoop_owner_q[t] &&
+                                    (life_q[t][after_now[t]][nb_trk_flow_pkg::NB_STAGE_MEM_READ] != '0 ||
+                                     u_dut.u_table.rd_need_q[t])) ||
+                                  (!u_dut.u_table.dirty_q[t] && !snoop_open[t]));
+        life_owner_dirty : assert (!(u_dut.u_table.snoop_owner_q[t] && u_dut.u_table.dirty_q[t]) ||
+                                   !snoop_open[t]);
+        life_owner_write : assert (!(u_dut.u_table.snoop_owner_q[t] &&
+                                     life_q[t][after_now[t]][nb_trk_flow_pkg::NB_STAGE_MEM_WRITE] != '0) ||
+                                   u_dut.u_table.dirty_q[t]);
+        life_snoop_apart : assert ((u_dut.u_snoop.left_q[t] & u_dut.u_table.snp_wait_q[t]) == '0);
+        life_flight_quiet : assert (!(planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] ||
+                                                       u_dut.in_pipe[t] || u_dut.u_table.retry_q[t])) ||
+                                    !(u_dut.u_table.dpass_need_q[t] || u_dut.u_table.dpass_cond_q[t] ||
+                                      u_dut.u_table.cleanup_q[t]));
+        life_spare : assert (!u_dut.spare[t] || (!planned_q[t] && life_q[t] == '0));
+        life_pin_linked : assert (!u_dut.busy[t] || !life_pinned(life_q[t]) || succ_valid[t]);
+        life_later_op : assert (!(planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] ||
+                                                   u_dut.in_pipe[t] || u_dut.u_table.retry_q[t])) ||
+                                u_dut.pass_op[t] inside {NB_OP_CLEANUP, NB_OP_DATA_WRITE});
+        life_one_owner : assert (!(t < NB_MSHRS && u_dut.u_table.snoop_owner_q[t]) ||
+                                 one_core(u_dut.u_snoop.left_q[t] | u_dut.u_table.snp_wait_q[t]));
+      end
     end
   end
 `endif

@@ -22,6 +22,8 @@ PROOFS=(
   "trk_flow trk_flow.sby bmc 1800"
   "trk_flow_pdr trk_flow.sby prove 2400"
   "trk_bound trk_bound.sby prove 900"
+  "trk_life_bmc trk_life.sby bmc 900"
+  "trk_life trk_life.sby ind 2700"
   "lb_wait_slice lb_wait.sby slice 600"
   "lb_wait_unit lb_wait.sby unit 600"
 )
@@ -34,6 +36,7 @@ FAULTS=(
   "rr_fixed_priority trk_stage"
   "ack_ignored trk_step"
   "cleanup_after_invalidate trk_flow"
+  "dat_sent_twice trk_life_bmc"
   "lb_dropped_snoop_writes lb_wait_slice"
 )
 

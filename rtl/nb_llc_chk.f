@@ -1,3 +1,4 @@
+rtl/chk/nb_trk_flow_pkg.sv
 rtl/chk/nb_data_array_chk.sv
 rtl/chk/nb_egress_chk.sv
 rtl/chk/nb_fifo_2in_chk.sv
@@ -12,6 +13,7 @@ rtl/chk/nb_amo_modify_chk.sv
 rtl/chk/nb_io_port_chk.sv
 rtl/chk/nb_learn_chk.sv
 rtl/chk/nb_trk_props_chk.sv
+rtl/chk/nb_trk_life_chk.sv
 rtl/chk/nb_trk_rec_chk.sv
 rtl/chk/nb_sf_holder_chk.sv
 rtl/chk/nb_maint_chk.sv
