@@ -6,8 +6,8 @@ We prove three properties of the slice with SymbiYosys, each on the smallest
 unit that holds it, and check the same three as concurrent assertions in every
 top-level simulation. The completion bound is proved in parts, as a bound on
 each stage of a tracker's life and a set of step rules that chain the stages
-together, and a check of which stages each tracker passes through ties the
-parts to the tracker file. The proofs run at four trackers (two MSHRs and two
+together, and a record of which stages each tracker enters, checked against
+the flows of the decision table, ties the parts to the tracker file. The proofs run at four trackers (two MSHRs and two
 WBBs). The SF proof is on the P3 and P4 logic of the tag pipe at the pnr size
 (``LLC_SETS`` = 256), which is the smallest geometry the interface
 specification allows. We also prove the write and read wait bounds of the
@@ -97,13 +97,20 @@ Properties
      - bounded, 30 steps from reset (``abc bmc3``), with the chain
        invariants assumed. ``abc pdr`` (``trk_flow_pdr``) does not decide
        it.
+   * - ``trk_life``, ``trk_life_bmc``
+     - In one life a tracker enters no stage more often than some flow of
+       ``trk_sum`` does, and on the same side of its later pass.
+     - ``nb_trackers``, ``formal/nb_trk_formal.sv``
+     - k-induction, depth 2 (``smtbmc yices``), with the chain invariants
+       assumed and the strengthening of Stages of a life below, and a
+       bounded run of 20 steps from reset (``abc bmc3``)
    * - ``trk_bound``
      - A tracker that heads its chain retires within ``LIFE_MAX`` = 160 cycles
        of allocation or of being woken, under the fair environment below.
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
      - the whole property: ``abc pdr``, not decided. In parts: ``trk_stage``,
        ``trk_step`` and ``trk_line_pdr``, summed by ``trk_sum`` and tied to
-       the tracker file by ``trk_flow`` below.
+       the tracker file by ``trk_flow`` and ``trk_life`` below.
    * - ``lb_wait_slice``, ``lb_wait_unit``
      - Each line-buffer array grants at most one writer per cycle, writes
        a WB or snoop beat only when it is valid, and serves a writer that
@@ -357,8 +364,10 @@ stage had a proved bound, mainly because the slots and the SNP channel can
 make a tracker wait for every other tracker.
 
 ``trk_sum`` checks this sum with a tool. Its harness walks one tracker's life
-along each of 18 flows of the decision table, as the stages of the table
-above, and each stage as its steps. A step takes from one cycle up to its
+along each of 23 flows of the decision table, as the stages of the table
+above, and each stage as its steps. The flows are kept in
+``rtl/chk/nb_trk_flow_pkg.sv``, which ``trk_life`` and its simulation checker
+read too. A step takes from one cycle up to its
 bound, and the bound is assumed in the same words as the proof it comes from
 (``SNP_MAX``, ``SLOT_MSHR_MAX``, ``SLOT_ALL_MAX`` and ``RETIRE_MAX`` of
 ``trk_stage``, the hold limit that ``trk_line_pdr`` proves, ``RESP_MAX``
@@ -366,7 +375,14 @@ and ``GRANT_MAX`` of the fair environment). It asserts that the life ends within
 ``LIFE_MAX``, and that the cycles spent so far are at most the bounds of the
 steps already taken plus the age of the current step, which makes the bound
 inductive. With ``LIFE_MAX`` set to 150 it still proves, and with 149 it does
-not, so the longest flow is exactly the 149 cycles above.
+not, so the longest flow is exactly the 149 cycles above. Five of the flows
+were added when ``trk_life`` found lives that no earlier flow covered: an
+atomic or I/O write gathered from memory and placed in the LLC by its data
+pass (129 cycles), one that hits the LLC and writes memory by its data pass
+(137), an I/O read from an owner that answers without data (101), a
+WriteBack into the LLC that a read forwards from (60), and a
+back-invalidation into the LLC that a read forwards from (101). All are
+shorter than the longest flow.
 
 ``trk_flow`` ties the sum to the tracker file. It runs the tracker harness
 with the chain invariants assumed and prices every stage that a tracker
@@ -393,11 +409,44 @@ sharers prices 4 + 41 + 16 + 20 + 8 = 89. An extra stage that no flow of
 makes a cleanup pass after its SnpInvalidate, then its data pass and its
 memory write prices 129 + 28 = 157, and the bounded run finds it at step 25.
 
-The check replaces the reading of which stages a flow takes. It does not
-show that the stages follow one another rather than overlap, which could
-only shorten a life, or that nothing outside the priced stages makes a
-tracker wait. Those two still rest on the step rules of ``trk_step`` and on
-reading the tracker file.
+Stages of a life
+----------------
+
+``trk_life`` checks the same thing as ``trk_flow`` without the sum, so that
+induction can reach it. The harness keeps a record for each tracker of the
+stages that its life has entered, counted up to three, once for the first
+plan and once for the plan of its later pass, and the number of later passes.
+The events are those that ``trk_flow`` prices. A life fits a flow of
+``trk_sum`` when it has entered no stage more often than the flow, on the
+same side of the later pass, and ``life_fits`` asserts that every life fits
+some flow. For example, a ReadShared whose owner answers without data and
+then asks for a cleanup records the first pass, the snoops, a memory read
+and the DAT before the later pass and nothing after it, which fits the
+third flow. A second DAT, a memory write, or a stage after a cleanup pass
+fits none.
+
+The record alone is not inductive, because the tracker table can hold work
+that the record does not know about. We therefore also assert that the life
+still fits once every stage that the table can still start has been added
+(``life_ahead_*``), with the two outcomes of an owner's answer (a memory read
+or, when dirty, a memory write) and of a data pass (a bank write or a memory
+write) checked apart. The harness keeps the decision-table row of each plan,
+and invariants tie the record and the table's pending flags to that row
+(``life_first_half``, ``life_later_half``, ``life_flag_*``), the owner's
+answer to one outcome (``life_owner_*``), and the tracker file's copy of P1
+to the pipe model (``life_p1_*``).
+
+With the stage bounds proved, the record gives the bound by composition. A
+stage is priced from the cycle it can start to the cycle the next one can,
+so a life that enters only the stages of one flow, each within its bound, ends
+within that flow's sum, and ``trk_sum`` shows that no flow exceeds 149
+cycles, below ``LIFE_MAX`` = 160. Stages that overlap, such as the DAT and
+the memory write of a read from a dirty owner, only shorten the life. The
+order is checked only at the grain of the later pass. Within one plan the
+stages start as their data arrives, and their order does not change the sum.
+The argument still rests on two things that no proof covers: that nothing
+outside the priced stages makes a tracker wait, which the step rules of
+``trk_step`` support but do not show, and the two rules below.
 
 The sum rests on two more rules. A tracker that has made its pass is never
 put behind another tracker again, because a tracker created at P4 goes behind
@@ -457,8 +506,24 @@ Results
        leaving it undecided.
    * - ``trk_sum``
      - PASS, k-induction
-     - 66 s wall time (``make formal``). It still proves with
-       ``LIFE_MAX`` = 150 and does not with 149.
+     - 66 s wall time (``make formal``) with 18 flows, 64 s run on its own
+       with the 23 flows of today. It still proves with ``LIFE_MAX`` = 150
+       (12 s) and does not with 149.
+   * - ``trk_life_bmc``
+     - no failure in 20 steps from reset, bounded
+     - 119 s wall time, run on its own beside another proof, with every
+       ``life_*`` assertion and the chain invariants assumed. It is in the
+       CI set. An earlier form of the harness, with the record and the
+       first strengthening only, took 34 s.
+   * - ``trk_life``
+     - not decided
+     - k-induction (``smtbmc yices``, depth 2) takes 1 to 4 minutes a run
+       and still finds a counterexample to induction. Each of the twelve
+       runs so far found one in a state that no run reaches, and each led to
+       one more invariant, the last to ``life_flight_quiet``, which is not
+       yet inductive. ``abc pdr`` on the first form of the harness was
+       stopped undecided after 45 minutes (frame 21), and on the final form
+       PDR2_DOC. The proof is listed in ``formal/known_issues.txt``.
    * - ``trk_bound``
      - whole form not decided
      - ``abc pdr`` stopped at its time limit without a result, with
@@ -565,6 +630,10 @@ the full tracker count.
      - ``nb_trk_props_chk``, ``nb_trackers``
      - the priced stages of ``trk_flow``, with the stage bounds at the full
        tracker count, stay within its longest flow (1,627 at 80 trackers)
+   * - ``a_life_fits``
+     - ``nb_trk_life_chk``, ``nb_trackers``
+     - the record of ``trk_life`` against the flows of
+       ``rtl/chk/nb_trk_flow_pkg.sv``, the same at every size
    * - ``a_succ_forward``, ``a_chain_list``, ``a_trail_linked``,
        ``a_one_last_passed``, ``a_fwd_hold_linked``, ``a_pinned_held``,
        ``a_idle_clear``, ``a_ask_outside_pipe``
@@ -574,6 +643,16 @@ the full tracker count.
 
 The simulation limit is looser than ``LIFE_MAX`` because the testbench's
 memory model and backpressure are not the fair environment of the proof.
+
+``a_life_fits`` was run in 14 top-level tests chosen for the tracker flows
+(``top_flows``, ``top_r4_forward_wake``, ``top_fwd_pin_wbb``,
+``top_upgrade_grant_compack``, ``top_cross_victim_retry``,
+``top_evict_cross_backinval``, ``top_miss_on_dirty_wbb``,
+``top_two_core_races``, ``top_flush_smoke``, ``top_maint_smoke``,
+``top_io_stash_modified``, ``top_io_read_vs_read_unique``, ``top_amo_ops``,
+``top_amo_upgrade_race``, seed 1), from a ``tb_top`` built with assertions on at ``LLC_SETS`` = 256.
+Every test passed and the assertion did not
+fire. We have not yet seen it fire in simulation on a planted fault.
 
 ``a_flow_budget`` was first run in 35 top-level tests chosen for the
 tracker flows, from a ``tb_top`` built with the flags of ``make test``. No
@@ -632,6 +711,13 @@ applied only to a copy by ``make formal-faults``.
        (``nb_trk_table``)
      - ``trk_flow``
      - FAIL as expected at step 25, 476 s
+   * - ``dat_sent_twice``
+     - a DAT load does not mark the DAT as issued, so the DAT slot loads it
+       again (``nb_trk_table``)
+     - ``trk_life_bmc``
+     - FAIL as expected at step 9, 115 s. The first assertion to fail is
+       ``life_ahead_b_mem``, which sees the second DAT that the table will
+       load before ``life_fits`` does
    * - ``lb_dropped_snoop_writes``
      - a snoop beat that no tracker keeps is written when it gets its turn
        (``nb_line_buf``)

@@ -182,7 +182,7 @@ in Verilator.
 | RTL line and branch coverage | 90% | lines 98.9%, branches 98.4% (CI run on `a7de39b`) | `make coverage` |
 | Cover points of the test plan | every point hit | 135 of 135 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 717 s in the CI run on `a7de39b` | `make mutants` |
-| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
+| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). That each life enters only the stages of one of the 23 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 119 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, final RTL | no negative slack | +280.1 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +297.2 ps (the partition unit's `shadow_event_q` through the recount-commit limit test to the tracker table's `pass_req`). Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
 | Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
@@ -222,7 +222,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | The last `.ci/run` took 31 minutes beside two layouts and a synthesis, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
 | Mutants | A fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. A C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed, although the runner retries a killed build |
-| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. That the stages of a tracker follow one another is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
+| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk, and `cp_mem_b_backpressure_held` only from the B pair of top_axi_errors (doc/verification.rst) |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does, but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks their classification only against counts at the ports |
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, and no test saw an SF set deferred |
