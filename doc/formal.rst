@@ -518,12 +518,12 @@ Results
    * - ``trk_life``
      - not decided
      - k-induction (``smtbmc yices``, depth 2) takes 1 to 4 minutes a run
-       and still finds a counterexample to induction. Each of the twelve
-       runs so far found one in a state that no run reaches, and each led to
+       and still finds a counterexample to induction. Each of the eleven
+       runs that finished found one in a state that no run reaches, and each led to
        one more invariant, the last to ``life_flight_quiet``, which is not
        yet inductive. ``abc pdr`` on the first form of the harness was
        stopped undecided after 45 minutes (frame 21), and on the final form
-       PDR2_DOC. The proof is listed in ``formal/known_issues.txt``.
+       stopped undecided after 37 minutes (frame 16). The proof is listed in ``formal/known_issues.txt``.
    * - ``trk_bound``
      - whole form not decided
      - ``abc pdr`` stopped at its time limit without a result, with
