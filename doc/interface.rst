@@ -2403,10 +2403,18 @@ Error table
      - SLVERR (see `I/O port`_)
      - ``NB_ERR_IO`` + 1 per burst. First-error record. IRQ ``IO``.
 
-Error counters saturate at 0xFFFF_FFFF. The first-error record captures the
-first error of any kind after reset or after ``NB_ERR_CTRL.CLEAR_FIRST``.
-When two errors happen in one cycle, the one with the lower kind code is
-recorded. A corrupted damaged-mark copy is outvoted and is not an error.
+Every error of the table is counted, also when several happen in one cycle
+or in consecutive cycles, and errors of one kind in one cycle all add to its
+counter. Counters saturate at 0xFFFF_FFFF. For example, a REQ taken without a
+credit in the cycle in which a WB flit with a wrong ``last`` is taken adds 2
+to ``NB_ERR_PROTOCOL``. A FIXED AW and a FIXED AR taken in one cycle, and
+another FIXED AR taken in the next, add 3 to ``NB_ERR_IO``.
+
+The first-error record captures the first error of any kind after reset or
+after ``NB_ERR_CTRL.CLEAR_FIRST``. When two errors happen in one cycle, the
+one with the lower kind code is recorded. Of two errors of one kind in one
+cycle, either may be recorded. A corrupted damaged-mark copy is outvoted and
+is not an error.
 
 Registers
 =========

@@ -418,8 +418,8 @@ RSP load                    RSP slot pick             table flops, registered in
 CompAck check               ``ing_trk_ack.trk``       ``core`` flops, same cycle
 MSHR quotas                 all, every cycle          ``core`` and ``of_core`` flops
 reserved-atomic log line    P4                        line of the P4 pass (``pipe_io_line_p4``), taken
-                                                      into the I/O port's pending error in the cycle of
-                                                      the plan with ``log_protocol``
+                                                      into the I/O port's protocol error line in the
+                                                      cycle of the plan with ``log_protocol``
 ==========================  ========================  ==================================================
 
 The pipe's record (``trk_pipe_rec_p1``, ``nb_pipe_rec_t``) is put together in
@@ -1077,8 +1077,8 @@ Signal                          Type                   From, to      Meaning
 ``ing_lb_snp_valid``            logic                  ingress,lb    snoop data beat (any array)
 ``lb_ing_snp_ready``            logic                  lb,ingress
 ``ing_lb_snp``                  nb_lb_wr_t             ingress,lb
-``ing_reg_err_valid``           logic                  ingress,regs  protocol error at intake
-``ing_reg_err``                 nb_err_evt_t           ingress,regs
+``ing_reg_err_valid[3]``        logic                  ingress,regs  protocol error of REQ, WB, SNPRSP intake
+``ing_reg_err[3]``              nb_err_evt_t           ingress,regs
 ==============================  =====================  ============  ==================================================
 
 The ingress presents a WB or snoop data beat to the line buffer only in a
@@ -1212,6 +1212,8 @@ Signal                          Type                   From, to     Meaning
 ``mem_reg_err``                 nb_err_evt_t           mem,regs
 ``trk_reg_err_valid``           logic                  trk,regs     protocol error event
 ``trk_reg_err``                 nb_err_evt_t           trk,regs
+``io_reg_err_valid[3]``         logic                  io,regs      I/O error of AW, AR, protocol error of P4
+``io_reg_err[3]``               nb_err_evt_t           io,regs
 ``reg_mem_rd_cap``              logic [5:0]            regs,mem     outstanding read cap (0 means 48)
 ``reg_mem_wr_cap``              logic [5:0]            regs,mem     outstanding write cap (0 means 48)
 ``pipe_lrn_evt_valid_p5``       logic                  pipe,learn   learning and statistics event
@@ -1234,6 +1236,20 @@ errors set it, and so do the ingress and the I/O port for a REQ or WB. Tag and
 SF errors clear it, as do the tracker file for a CompAck or snoop answer that
 no tracker expects and the ingress for a SNPRSP with a wrong ``last``. Only
 the data array and the tag pipe fill ``BANK``, ``ROW`` and ``WAY``.
+
+Errors of different sources can meet in one cycle, so no unit merges its
+sources into one event. The ingress has an error line for each of REQ, WB and
+SNPRSP intake, and the I/O port one for AW, one for AR and one for the
+reserved atomics and WB classes of P4 plans. Each line is a flop loaded in the
+cycle of its error, so nothing waits and nothing is dropped. The register
+block adds one to a counter for every valid line of its kind in a cycle, and
+the banks and the pipe add their word and way counts. For the first-error
+record it takes the lowest kind code of the cycle and, among equal kinds, the
+lowest line in the order banks 0 to 3, pipe, memory port, trackers, ingress
+REQ, WB, SNPRSP, I/O AW, AR and P4. ``nb_regs_chk`` asserts that every AXI,
+protocol and I/O event adds exactly one to its counter, and the checkers of
+the ingress and the I/O port that every error is reported on its own line in
+the next cycle and nothing else is.
 
 Both register blocks gate the APB access phase with the synchronized reset
 itself, not with a flop behind it, so an access that waited through reset

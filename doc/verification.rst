@@ -212,10 +212,11 @@ with the reason beside them in ``top_tests.txt``. They are
 ``top_learn_shift_limit`` and ``top_walk_idle_flush`` (every line is evicted
 by the test), ``top_flush_traffic``, ``top_flush_under_traffic`` and
 ``top_r12_tag_ue_occupancy`` (a full flush empties the L2 models first),
-``top_registers`` and ``top_io_cap`` (no L2 traffic). Note that in
-``top_flush_under_traffic`` and ``top_r7_final_flush`` the L2 models do hold
-lines before the test's own call of the final flush, and no check point is
-placed there, so inclusion is not checked in those states.
+``top_registers``, ``top_io_cap`` and ``top_ingress_error_same_cycle`` (no
+traffic of the L2 models). Note that in ``top_flush_under_traffic`` and
+``top_r7_final_flush`` the L2 models do hold lines before the test's own call
+of the final flush, and no check point is placed there, so inclusion is not
+checked in those states.
 
 Run on the final RTL
 ~~~~~~~~~~~~~~~~~~~~
@@ -844,8 +845,8 @@ Errors
        ``cp_error_logged_protocol`` and ``cp_request_error_answer``
    * - ``top_ingress_error_same_cycle``
      - A REQ beyond its credits in the same cycle as a WB flit with a wrong
-       ``last``. Both must count in ``NB_ERR_PROTOCOL``. Fails (design review
-       row A2), listed in ``known_issues.txt``
+       ``last``. Both must count in ``NB_ERR_PROTOCOL`` (design review row
+       A2). Point ``cp_protocol_errors_same_cycle``
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
@@ -1575,6 +1576,10 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - A reset with at most 8 MSHRs free in the cycle before it
    * - unnamed, on ``req_overflow`` (``nb_ingress_chk``)
      - A REQ without a credit, dropped and logged
+   * - ``cp_protocol_errors_same_cycle`` (``nb_regs_chk``)
+     - Two protocol errors reach the register block in one cycle
+   * - ``cp_io_errors_same_cycle`` (``nb_regs_chk``)
+     - Two I/O errors reach the register block in one cycle
 
 .. list-table:: Port points (``nb_cover_mon``)
    :header-rows: 1

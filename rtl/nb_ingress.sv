@@ -75,9 +75,9 @@ module nb_ingress
   input  logic      lb_ing_snp_ready,
   output nb_lb_wr_t ing_lb_snp,
 
-  // Errors
-  output logic        ing_reg_err_valid,
-  output nb_err_evt_t ing_reg_err
+  // Errors, one line per channel
+  output logic        ing_reg_err_valid[NB_ING_ERR_SOURCES],
+  output nb_err_evt_t ing_reg_err      [NB_ING_ERR_SOURCES]
 );
 
   localparam int unsigned EntriesPerCore = 2;
@@ -372,20 +372,37 @@ module nb_ingress
   // flag is logged and the message is taken as its opcode says
   // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ing_reg_err_valid <= 1'b0;
-      ing_reg_err       <= '0;
-    end else begin
-      ing_reg_err_valid <= req_overflow || wb_bad_last || snp_bad_last;
-      if (req_overflow || wb_bad_last || snp_bad_last) begin
-        ing_reg_err.kind <= NB_ERR_PROTOCOL;
-        ing_reg_err.addr_valid <= req_overflow || wb_bad_last;
-        ing_reg_err.line <= req_overflow ? l2_slice_req_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W] :
-                            wb_bad_last  ? l2_slice_wb_msg.line : '0;
-        ing_reg_err.bank <= '0;
-        ing_reg_err.row  <= '0;
-        ing_reg_err.way  <= '0;
+  // Each channel reports on a line of its own, because errors of two channels
+  // can meet in one cycle and the register block counts every line
+  logic          err_arrive[NB_ING_ERR_SOURCES];
+  logic          err_addr_valid[NB_ING_ERR_SOURCES];
+  nb_line_addr_t err_line[NB_ING_ERR_SOURCES];
+
+  assign err_arrive[0]     = req_overflow;
+  assign err_addr_valid[0] = 1'b1;
+  assign err_line[0]       = l2_slice_req_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
+  assign err_arrive[1]     = wb_bad_last;
+  assign err_addr_valid[1] = 1'b1;
+  assign err_line[1]       = l2_slice_wb_msg.line;
+  assign err_arrive[2]     = snp_bad_last;
+  assign err_addr_valid[2] = 1'b0;
+  assign err_line[2]       = '0;
+
+  for (genvar source = 0; source < NB_ING_ERR_SOURCES; source++) begin : g_err
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ing_reg_err_valid[source] <= 1'b0;
+        ing_reg_err[source]       <= '0;
+      end else begin
+        ing_reg_err_valid[source] <= err_arrive[source];
+        if (err_arrive[source]) begin
+          ing_reg_err[source].kind       <= NB_ERR_PROTOCOL;
+          ing_reg_err[source].addr_valid <= err_addr_valid[source];
+          ing_reg_err[source].line       <= err_line[source];
+          ing_reg_err[source].bank       <= '0;
+          ing_reg_err[source].row        <= '0;
+          ing_reg_err[source].way        <= '0;
+        end
       end
     end
   end

@@ -81,10 +81,9 @@ module nb_io_port
     input  nb_io_slot_t  mod_io_rd_slot,
     output nb_io_wline_t io_mod_rd_line,
 
-    // Errors
-    input  logic        reg_err_busy,
-    output logic        io_reg_err_valid,
-    output nb_err_evt_t io_reg_err
+    // Errors, one line per source
+    output logic        io_reg_err_valid[NB_IO_ERR_SOURCES],
+    output nb_err_evt_t io_reg_err      [NB_IO_ERR_SOURCES]
 );
 
   localparam int unsigned LineW = $bits(nb_io_wline_t);
@@ -272,7 +271,6 @@ module nb_io_port
       .rd_err_line     (rd_err_line),
       .amo_err_valid   (amo_err_valid),
       .amo_err_line    (amo_err_line),
-      .reg_err_busy    (reg_err_busy),
       .io_reg_err_valid(io_reg_err_valid),
       .io_reg_err      (io_reg_err)
   );

@@ -184,8 +184,8 @@ module nb_llc_slice
   logic           ing_lb_snp_valid;
   logic           lb_ing_snp_ready;
   nb_lb_wr_t      ing_lb_snp;
-  logic           ing_reg_err_valid;
-  nb_err_evt_t    ing_reg_err;
+  logic           ing_reg_err_valid[NB_ING_ERR_SOURCES];
+  nb_err_evt_t    ing_reg_err      [NB_ING_ERR_SOURCES];
 
   // Arbiter and trackers
   logic         trk_arb_pass_req [NB_TRACKERS];
@@ -374,8 +374,8 @@ module nb_llc_slice
   nb_lb_rd_t       amo_lb_rd;
   logic            lb_amo_rdata_valid;
   nb_lb_rdata_t    lb_amo_rdata;
-  logic            io_reg_err_valid;
-  nb_err_evt_t     io_reg_err;
+  logic            io_reg_err_valid[NB_IO_ERR_SOURCES];
+  nb_err_evt_t     io_reg_err      [NB_IO_ERR_SOURCES];
 
   // Learning
   logic                    learn_reg_hit;
@@ -1027,7 +1027,6 @@ module nb_llc_slice
     .mod_io_rd_valid      (mod_io_rd_valid),
     .mod_io_rd_slot       (mod_io_rd_slot),
     .io_mod_rd_line       (io_mod_rd_line),
-    .reg_err_busy         (1'b0),
     .io_reg_err_valid     (io_reg_err_valid),
     .io_reg_err           (io_reg_err)
   );

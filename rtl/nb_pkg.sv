@@ -512,6 +512,11 @@ package nb_pkg;
     nb_llc_way_t   way;
   } nb_err_evt_t;
 
+  // Error report lines of the ingress (REQ credit, WB last, SNPRSP last) and
+  // of the I/O port (AW, AR, reserved atomic or WB class)
+  localparam int unsigned NB_ING_ERR_SOURCES = 3;
+  localparam int unsigned NB_IO_ERR_SOURCES = 3;
+
   // Address decode
   function automatic nb_bank_t nb_bank_of(nb_line_addr_t line);
     return line[NB_BANK_W-1:0];

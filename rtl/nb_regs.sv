@@ -47,10 +47,10 @@ module nb_regs
   input  nb_err_evt_t mem_reg_err,
   input  logic        trk_reg_err_valid,
   input  nb_err_evt_t trk_reg_err,
-  input  logic        ing_reg_err_valid,
-  input  nb_err_evt_t ing_reg_err,
-  input  logic        io_reg_err_valid,
-  input  nb_err_evt_t io_reg_err,
+  input  logic        ing_reg_err_valid[NB_ING_ERR_SOURCES],
+  input  nb_err_evt_t ing_reg_err      [NB_ING_ERR_SOURCES],
+  input  logic        io_reg_err_valid [NB_IO_ERR_SOURCES],
+  input  nb_err_evt_t io_reg_err       [NB_IO_ERR_SOURCES],
 
   // Learning and statistics block
   input logic        learn_reg_hit,
@@ -115,7 +115,9 @@ module nb_regs
   localparam int unsigned ErrKinds = 10;
   localparam int unsigned IrqBits = 11;
   localparam logic [IrqBits-1:0] IrqDefined = 11'h77F;
-  localparam int unsigned Sources = NB_BANKS + 5;
+  localparam int unsigned IngSource = NB_BANKS + 3;
+  localparam int unsigned IoSource = IngSource + NB_ING_ERR_SOURCES;
+  localparam int unsigned Sources = IoSource + NB_IO_ERR_SOURCES;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCount = 12'h244;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageCtrl = 12'h248;
@@ -162,13 +164,18 @@ module nb_regs
   assign source_event[NB_BANKS + 1] = mem_reg_err;
   assign source_valid[NB_BANKS + 2] = trk_reg_err_valid;
   assign source_event[NB_BANKS + 2] = trk_reg_err;
-  assign source_valid[NB_BANKS + 3] = ing_reg_err_valid;
-  assign source_event[NB_BANKS + 3] = ing_reg_err;
-  assign source_valid[NB_BANKS + 4] = io_reg_err_valid;
-  assign source_event[NB_BANKS + 4] = io_reg_err;
+  for (genvar index = 0; index < NB_ING_ERR_SOURCES; index++) begin : g_ing_source
+    assign source_valid[IngSource + index] = ing_reg_err_valid[index];
+    assign source_event[IngSource + index] = ing_reg_err[index];
+  end
+  for (genvar index = 0; index < NB_IO_ERR_SOURCES; index++) begin : g_io_source
+    assign source_valid[IoSource + index] = io_reg_err_valid[index];
+    assign source_event[IoSource + index] = io_reg_err[index];
+  end
 
   // Counts per kind this cycle. Data errors count words and tag and SF errors
   // count ways, so those come from the units' own counts, not from events.
+  // Every other source adds one, also when several fire in one cycle.
   logic [7:0] kind_hits[ErrKinds];
 
   always_comb begin
@@ -195,18 +202,45 @@ module nb_regs
     end
   end
 
-  // First event of the cycle: the lowest kind code, then the lowest source
-  logic        any_event;
-  nb_err_evt_t first_event;
+  // First event of the cycle: the lowest kind code, then the lowest source.
+  // We find the kind first and then the source, which takes a few gate
+  // levels instead of a compare chain through every source.
+  logic [ErrKinds-1:0] kind_seen;
+  nb_err_kind_e        first_kind;
+  logic [Sources-1:0]  kind_match;
+  logic [Sources-1:0]  first_pick;
+  logic                any_event;
+  nb_err_evt_t         first_event;
 
   always_comb begin
-    any_event   = 1'b0;
-    first_event = '0;
-    for (int source = Sources - 1; source >= 0; source--) begin
-      if (source_valid[source] && (!any_event || (source_event[source].kind <= first_event.kind))) begin
-        any_event   = 1'b1;
-        first_event = source_event[source];
+    for (int kind = 0; kind < ErrKinds; kind++) begin
+      kind_seen[kind] = 1'b0;
+      for (int source = 0; source < Sources; source++) begin
+        kind_seen[kind] = kind_seen[kind] ||
+                          (source_valid[source] && (source_event[source].kind == nb_err_kind_e'(kind)));
       end
+    end
+  end
+
+  always_comb begin
+    first_kind = NB_ERR_IO;
+    for (int kind = ErrKinds - 1; kind >= 0; kind--) begin
+      if (kind_seen[kind]) first_kind = nb_err_kind_e'(kind);
+    end
+  end
+
+  always_comb begin
+    for (int source = 0; source < Sources; source++) begin
+      kind_match[source] = source_valid[source] && (source_event[source].kind == first_kind);
+    end
+    first_pick = kind_match & ~(kind_match - Sources'(1));
+  end
+
+  always_comb begin
+    any_event   = kind_match != '0;
+    first_event = '0;
+    for (int source = 0; source < Sources; source++) begin
+      first_event = first_event | (first_pick[source] ? source_event[source] : '0);
     end
   end
 

@@ -21,11 +21,13 @@ module nb_ingress_chk
   input logic        slice_l2_ack_ready,
   input logic        req_accept,
   input logic        req_overflow,
+  input logic        wb_bad_last,
+  input logic        snp_bad_last,
   input nb_req_msg_t l2_slice_req_msg,
   input logic        slice_l2_credit_valid,
   input nb_core_t    slice_l2_credit_core,
-  input logic        ing_reg_err_valid,
-  input nb_err_evt_t ing_reg_err,
+  input logic        ing_reg_err_valid[NB_ING_ERR_SOURCES],
+  input nb_err_evt_t ing_reg_err      [NB_ING_ERR_SOURCES],
   input logic [1:0]  req_count_q   [NB_CORES],
   input logic        req_inflight_q[NB_CORES]
 );
@@ -44,9 +46,25 @@ module nb_ingress_chk
 
   // A REQ without a credit is dropped and logged with its line
   assert property (@(posedge clk) disable iff (!rst_n)
-    req_overflow |=> ing_reg_err_valid && (ing_reg_err.kind == NB_ERR_PROTOCOL) &&
-                     ing_reg_err.addr_valid);
+    req_overflow |=> ing_reg_err_valid[0] && (ing_reg_err[0].kind == NB_ERR_PROTOCOL) &&
+                     ing_reg_err[0].addr_valid &&
+                     (ing_reg_err[0].line == $past(l2_slice_req_msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W])));
   cover property (@(posedge clk) disable iff (!rst_n) req_overflow);
+
+  // Bad last flags are logged on lines of their own, so an error of every
+  // channel in one cycle is reported and none waits
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wb_bad_last |=> ing_reg_err_valid[1] && (ing_reg_err[1].kind == NB_ERR_PROTOCOL) &&
+                    ing_reg_err[1].addr_valid &&
+                    (ing_reg_err[1].line == $past(l2_slice_wb_msg.line)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_bad_last |=> ing_reg_err_valid[2] && (ing_reg_err[2].kind == NB_ERR_PROTOCOL) &&
+                     !ing_reg_err[2].addr_valid);
+
+  // Nothing is reported that did not happen
+  assert property (@(posedge clk) disable iff (!rst_n) ing_reg_err_valid[0] |-> $past(req_overflow));
+  assert property (@(posedge clk) disable iff (!rst_n) ing_reg_err_valid[1] |-> $past(wb_bad_last));
+  assert property (@(posedge clk) disable iff (!rst_n) ing_reg_err_valid[2] |-> $past(snp_bad_last));
 
   for (genvar core = 0; core < NB_CORES; core++) begin : g_core
     logic [2:0] credited_q;

@@ -30,8 +30,26 @@ module nb_io_port_chk
     input nb_io_mshr_vec_t                  io_trk_done,
     input nb_io_mshr_vec_t                  trk_io_ready,
     input logic                             wr_stage_valid,
-    input logic                             issue_bind_valid
+    input logic                             issue_bind_valid,
+    input nb_addr_t                         io_slice_awaddr,
+    input logic            [           2:0] io_slice_awsize,
+    input logic            [           1:0] io_slice_awburst,
+    input nb_addr_t                         io_slice_araddr,
+    input logic            [           2:0] io_slice_arsize,
+    input logic            [           1:0] io_slice_arburst,
+    input logic                             amo_err_valid,
+    input nb_line_addr_t                    amo_err_line,
+    input logic                             io_reg_err_valid  [NB_IO_ERR_SOURCES],
+    input nb_err_evt_t                      io_reg_err        [NB_IO_ERR_SOURCES]
 );
+
+  logic aw_error;
+  logic ar_error;
+
+  assign aw_error = io_slice_awvalid && slice_io_awready &&
+                    ((io_slice_awburst != NB_AXI_BURST_INCR) || (io_slice_awsize > 3'd5));
+  assign ar_error = io_slice_arvalid && slice_io_arready &&
+                    ((io_slice_arburst != NB_AXI_BURST_INCR) || (io_slice_arsize > 3'd5));
 
   // Nothing is taken before the initialization walk is done
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +102,34 @@ module nb_io_port_chk
     wr_stage_valid |-> u_slots.free_q[u_wr.slot_wr_id]);
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_bind_valid |-> !u_slots.free_q[u_issue.op_q.slot]);
+
+  // Every refused burst and every reserved atomic or WB class is reported in
+  // the next cycle on its own line, so errors of one cycle, or of cycles in a
+  // row, are all counted
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aw_error |=> io_reg_err_valid[0] && (io_reg_err[0].kind == NB_ERR_IO) &&
+                 io_reg_err[0].addr_valid &&
+                 (io_reg_err[0].line == $past(
+      io_slice_awaddr[NB_ADDR_W-1:NB_LINE_OFFSET_W]
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ar_error |=> io_reg_err_valid[1] && (io_reg_err[1].kind == NB_ERR_IO) &&
+                 io_reg_err[1].addr_valid &&
+                 (io_reg_err[1].line == $past(
+      io_slice_araddr[NB_ADDR_W-1:NB_LINE_OFFSET_W]
+  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    amo_err_valid |=> io_reg_err_valid[2] && (io_reg_err[2].kind == NB_ERR_PROTOCOL) &&
+                      io_reg_err[2].addr_valid && (io_reg_err[2].line == $past(
+      amo_err_line
+  )));
+
+  // Nothing is reported that did not happen
+  assert property (@(posedge clk) disable iff (!rst_n) io_reg_err_valid[0] |-> $past(aw_error));
+  assert property (@(posedge clk) disable iff (!rst_n) io_reg_err_valid[1] |-> $past(ar_error));
+  assert property (@(posedge clk) disable iff (!rst_n) io_reg_err_valid[2] |-> $past(
+      amo_err_valid
+  ));
 
 endmodule
 

@@ -3,14 +3,17 @@
 module nb_regs_chk
   import nb_pkg::*;
 #(
-    parameter int unsigned Sources = NB_BANKS + 5
+    parameter int unsigned Sources = NB_BANKS + 9,
+    parameter int unsigned ErrKinds = 10
 ) (
   input logic        clk,
   input logic        rst_n,
   input logic        source_valid[Sources],
   input nb_err_evt_t source_event[Sources],
   input logic        any_event,
-  input nb_err_evt_t first_event
+  input nb_err_evt_t first_event,
+  input logic [31:0] err_count_q[ErrKinds],
+  input logic        err_clear_counts
 );
 
   // The first-error record takes the lowest kind code of its cycle
@@ -30,6 +33,41 @@ module nb_regs_chk
     end
   end
 
+  // Each AXI, protocol and I/O event adds exactly one to its counter, also
+  // when several sources fire in one cycle, and the sum stops at all ones.
+  // The bank lines carry word counts and the pipe's carries way counts, so
+  // they are left out.
+  logic [Sources-1:0] kind_hit[int'(NB_ERR_AXI_READ):int'(NB_ERR_IO)];
+
+  for (genvar kind = int'(NB_ERR_AXI_READ); kind <= int'(NB_ERR_IO); kind++) begin : g_count
+    logic [32:0] sum;
+    logic [31:0] expected_q;
+
+    for (genvar source = 0; source < Sources; source++) begin : g_source
+      assign kind_hit[kind][source] = (source > NB_BANKS) && source_valid[source] &&
+                                      (source_event[source].kind == nb_err_kind_e'(kind));
+    end
+    assign sum = 33'(err_count_q[kind]) + 33'($countones(kind_hit[kind]));
+
+    always_ff @(posedge clk) begin
+      expected_q <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !err_clear_counts |=> err_count_q[kind] == expected_q)
+    else $error("%m: error counter %0d is 0x%08h, expected 0x%08h", kind, err_count_q[kind],
+                expected_q);
+  end
+
+  // Two events of one kind meet in a cycle
+  cp_protocol_errors_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(kind_hit[NB_ERR_PROTOCOL]) > 1);
+  cp_io_errors_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(kind_hit[NB_ERR_IO]) > 1);
+
 endmodule
 
-bind nb_regs nb_regs_chk #(.Sources(Sources)) u_chk (.*);
+bind nb_regs nb_regs_chk #(
+    .Sources (Sources),
+    .ErrKinds(ErrKinds)
+) u_chk (.*);

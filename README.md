@@ -228,7 +228,6 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. The walk queue has no unit test, and no test saw an SF set deferred |
 | I/O issue rate | The I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
-| Error counts | The ingress reports one error event per cycle, so a REQ dropped for want of a credit in the cycle of a WB or SNPRSP framing error is counted once (design review row A2, top_ingress_error_same_cycle fails). The I/O port keeps one waiting event for each of its three sources (AW, AR, and reserved atomics or WB classes), so an event that arrives while its source still waits is lost. A FIXED AW and a FIXED AR in one cycle and another FIXED AR in the next count 2 instead of 3 (design review row P1) |
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle checks two tag or SF errors of different kinds in one cycle, but no test brings a data, AXI, protocol or I/O error into the same cycle as another kind. From the ports that test cannot tell a choice within one cycle from the lower kind simply being reported first. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
 | SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
