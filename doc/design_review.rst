@@ -354,15 +354,20 @@ failing test stays in ``make test`` and is listed in
        ``NB_ERR_IO`` rises by 2 for three bursts, against one per burst in
        the interface specification.
      - Minor
-     - None in this release, because the fix lies in the register block's
-       inputs rather than in the I/O port. The register block already
-       counts every source of a cycle, so giving it the three sources of
-       the I/O port as three inputs removes the loss. Holding AWREADY or
-       ARREADY while that side's event waits would not cover the atomics,
-       whose event comes from P4 and cannot wait.
-     - No test in ``make test``. Found by reading ``nb_io_err``, which has
-       no unit testbench. The known issues of the README name the loss for
-       reserved atomics and WB classes only.
+     - Each of the three sources has an error line of its own to the
+       register block. ``nb_io_err`` registers each event once and keeps
+       nothing waiting, so no event can be dropped, and the register block
+       counts every line of a cycle (as for row A2). The layout of
+       ``nb_io_port`` in the physical design notes is of the RTL before this
+       fix and was not made again.
+     - ``top_io_fixed_error_count`` runs the example (AW and the first AR
+       taken in one cycle, the second AR in the next) and needs
+       ``NB_ERR_IO`` to rise by 3. It passes on seeds 1 to 3 in single runs
+       outside CI, and on the RTL before the fix it failed on seed 1 with a
+       rise of 2.
+       ``nb_io_port_chk`` asserts, from the AW and AR ports, that every
+       refused burst and every reserved atomic or WB class is reported on
+       its own line in the next cycle and that nothing else is.
    * - M1
      - An atomic that misses in an LLC set with a damaged mark, or finds no
        SF entry in an SF set with one, has ``force_poison`` in its plan. The
@@ -420,13 +425,21 @@ failing test stays in ``make test`` and is listed in
        wrong ``last``. When two meet in one cycle, ``NB_ERR_PROTOCOL`` rises
        by one instead of two.
      - Minor
-     - None in this release. As for row P1, the register block would take
-       the three ingress sources as separate inputs, and it already counts
-       every source of a cycle. The fix changes ``nb_ingress``, ``nb_regs``
-       and the slice's wiring, whose layouts would have to be made again.
+     - The ingress reports each of the three on an error line of its own,
+       one flop each, and the register block counts every valid line of a
+       cycle. The register block picks the first-error record by lowest kind
+       and then lowest line in parallel rather than through a compare chain,
+       because its lines grew from 9 to 13. The interface specification now
+       states that errors of one kind in one cycle all add. The layouts of
+       ``nb_ingress`` and ``nb_regs`` in the physical design notes are of the
+       RTL before this fix and were not made again.
      - ``top_ingress_error_same_cycle`` makes two such cycles among six
-       notices and two dropped REQs and fails (the counter rises by 6
-       against 8), listed in ``dv/tests/cases/known_issues.txt``.
+       notices and two dropped REQs. It passes (counter up by 8) on seeds 1
+       to 4 in single runs outside CI. Before the fix it failed with the
+       counter up by 6. ``nb_ingress_chk`` asserts that each of the three errors
+       is reported on its own line in the next cycle and that nothing else
+       is, and ``nb_regs_chk`` that every AXI, protocol and I/O event adds
+       exactly one to its counter.
    * - Q1
      - A fill whose pass is in P3 in the cycle of a recount commit took its
        partition limit test from the count before the recount. For example,
@@ -506,6 +519,13 @@ reason for the fix, because they changed the state of tests in the table.
 
    * - Symptom
      - Cause and fix
+   * - ``top_ingress_error_same_cycle`` and ``top_io_fixed_error_count``
+       counted right after the fixes of rows A2 and P1 and then failed at
+       their end-of-test SF inclusion check
+     - No L2 model holds a line in these tests, so the check looked at no
+       holder. Their lines in ``top_tests.txt`` now carry
+       ``+sf_inclusion_empty``. Before the fixes the tests never reached the
+       check.
    * - ``top_random_16core`` and ``top_reset_under_traffic`` ended with a few
        lines whose data was right but whose beat carried poison
      - The scoreboard decoded the poison of dirty LLC copies with the

@@ -212,8 +212,8 @@ with the reason beside them in ``top_tests.txt``. They are
 ``top_learn_shift_limit`` and ``top_walk_idle_flush`` (every line is evicted
 by the test), ``top_flush_traffic``, ``top_flush_under_traffic`` and
 ``top_r12_tag_ue_occupancy`` (a full flush empties the L2 models first),
-``top_registers``, ``top_io_cap`` and ``top_ingress_error_same_cycle`` (no
-traffic of the L2 models). Note that in ``top_flush_under_traffic`` and
+``top_registers``, ``top_io_cap``, ``top_ingress_error_same_cycle`` and
+``top_io_fixed_error_count`` (no traffic of the L2 models). Note that in ``top_flush_under_traffic`` and
 ``top_r7_final_flush`` the L2 models do hold lines before the test's own call
 of the final flush, and no check point is placed there, so inclusion is not
 checked in those states.
@@ -847,6 +847,10 @@ Errors
      - A REQ beyond its credits in the same cycle as a WB flit with a wrong
        ``last``. Both must count in ``NB_ERR_PROTOCOL`` (design review row
        A2). Point ``cp_protocol_errors_same_cycle``
+   * - ``top_io_fixed_error_count``
+     - A FIXED AW and a FIXED AR taken in one cycle and a second FIXED AR in
+       the next. Each gets SLVERR, and ``NB_ERR_IO`` must rise by 3 (design
+       review row P1). Point ``cp_io_errors_same_cycle``
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
