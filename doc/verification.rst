@@ -769,6 +769,12 @@ Maintenance, flush and registers
        lines that L2s hold in M own their ways while the holders delay their
        snoop answers, and the scrubber passes those ways meanwhile. Aims at
        ``cp_scrub_pass``
+   * - ``top_range_done_pending_write``
+     - A range clean and a range clean-invalidate of eight dirty lines (four
+       in the LLC, four in M in an L2) with ``WRITE_CAP`` = 1 and every B
+       held 400 cycles. When the ``MAINT_DONE`` interrupt rises, every range
+       write seen at the AXI port must have its B and memory must hold every
+       new value
 
 Every test also ends with a full flush (see `Testbench`_).
 
