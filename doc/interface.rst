@@ -2074,7 +2074,8 @@ Software starts one maintenance command at a time by writing
 ``NB_STATUS.FLUSH_BUSY`` is set, or with a reserved opcode, or with a set
 index not below ``LLC_SETS``, is rejected. It then only sets
 ``NB_STATUS.MAINT_REJECTED``, which stays set until the next accepted command.
-A range whose end is below its start completes at once without any operation.
+A range whose end is below its start has no line operation and ends with
+its drain alone (see `Writes a job waits for`_).
 
 Range commands are coherent and act on every line address in the range. The
 hash outside the slice sends most addresses to other slices, so software
@@ -2112,9 +2113,9 @@ issues a range to every slice, and here the other slices' lines simply miss.
 
 A set/way command on a way that belongs to an operation in progress waits for
 it. A command ends when every line operation has taken effect and every memory
-write it caused has its B response. Then ``NB_STATUS.MAINT_DONE`` and its
-interrupt status bit are set. ``MAINT_DONE`` is cleared when the next command
-is accepted.
+write planned before its drain has its B response (see `Writes a job waits
+for`_). Then ``NB_STATUS.MAINT_DONE`` and its interrupt status bit are set.
+``MAINT_DONE`` is cleared when the next command is accepted.
 
 A reclaim walk and a command share one engine. A command accepted while a
 walk runs starts after it, and a walk triggered while a command runs starts
@@ -2140,12 +2141,54 @@ Maintenance has a guaranteed share of the tag pipeline, one slot in sixteen,
 so a flush finishes under full traffic.
 
 ``NB_STATUS.FLUSH_DONE`` and the flush interrupt status bit are set when both
-walks are complete and every memory write caused by the flush, or by the
-flush rule while it ran, has its B response. At that point every line that
-was dirty in the LLC or in an L2 when the flush started is in memory, unless a
-newer write replaced it. If traffic stopped before the flush started, memory
-then holds the last written value of every line, and the LLC and SF are
-empty.
+walks are complete and every memory write planned before the flush's drain
+has its B response (see `Writes a job waits for`_). At that point every line
+that was dirty in the LLC or in an L2 when the flush started is in memory,
+unless a newer write replaced it. If traffic stopped before the flush
+started, memory then holds the last written value of every line, and the LLC
+and SF are empty.
+
+Writes a job waits for
+----------------------
+
+A range command, a set/way command, a full flush and a reclaim walk end with a
+drain, which starts after the job's last pass has taken effect. The drain
+covers every memory write that is planned when it starts, and the job's done
+bit is set once each of them has its B response. A write is planned from the
+point where the operation that causes it takes effect until its B. The
+covered writes therefore include:
+
+* the writes of the job's own passes;
+* the writes of every other operation that took effect before the drain
+  started, such as a dirty WriteBack under the flush rule, a dirty LLC
+  victim, a bypassed WriteBack, an atomic result or an I/O write;
+* dirty back-invalidation data whose snoop answer has not yet arrived when
+  the drain starts, for example the data that a core read's SF victim moves
+  out of an L2 while a flush runs;
+* writes that have no AW yet, because they wait for ``WRITE_CAP`` or for the
+  B of an earlier write of their line.
+
+Writes of operations that take effect after the drain has started are not
+covered, even under the flush rule, and may still wait for their B when the
+done bit is set. To cover the writes whose data is still on its way, the
+drain waits until every operation in progress at its start has finished. A
+core that delays a snoop answer or a CompAck, or an I/O master that holds
+``rready`` low, therefore delays the done bit as well.
+
+For example, with ``WRITE_CAP`` at 1 and every B sent 400 cycles after its
+AW, eight dirty WriteBacks that take effect during the SF walk of a flush
+queue at the memory port behind one another. ``FLUSH_DONE`` rises only after
+the eighth B, some 3,200 cycles after the walks end.
+
+A test can check the rule at the ports in these forms:
+
+* Every memory write of an operation that was answered (WbAck, DAT, or B on
+  the I/O port) before the command was accepted has its B before the done
+  bit is set.
+* After ``FLUSH_DONE``, memory holds, for every line that was dirty in the
+  LLC or in an L2 when the flush was accepted, that data or newer data.
+* After ``MAINT_DONE`` of a range command, memory holds the same for every
+  line of the range.
 
 Scrubber
 --------
@@ -2255,7 +2298,9 @@ tests must cover and what they may see.
        poisoned by the mark.
    * - A WriteBack and a full flush
      - A dirty WriteBack that takes effect while the flush runs goes to
-       memory. One that took effect before is cleaned by the LLC walk.
+       memory, and its B comes before ``FLUSH_DONE`` when it took effect
+       before the flush's drain started (see `Writes a job waits for`_). One
+       that took effect before the flush is cleaned by the LLC walk.
 
 Errors
 ======

@@ -822,13 +822,36 @@ whose probe found a busy entry. The SF walk probes one SF set per pass and then 
 clean-invalidate line pass for each valid entry, so back-invalidations of the
 flush never allocate.
 
-A job that wrote memory ends in two steps. First every MSHR it took and every
-victim WBB it created must be free (the WBBs free at their last W beat). Then
-the engine takes a snapshot of the AXI write IDs that have an AW presented or
-taken and no B yet, watches the B channel, and reports done when the snapshot
-is empty. While a flush is accepted and not done, ``maint_pipe_flush_active``
-sends dirty WriteBacks and dirty back-invalidation data to memory and drops
-the LLC copy.
+Every job but the damaged-mark clear ends with a drain, which covers every
+memory write planned when it starts (see the interface specification). It
+starts once every MSHR the job took and every victim WBB it created is free
+(the WBBs free at their last W beat) and no pass of the job is left in the
+pipe. Then it waits in two steps:
+
+1. The engine copies the busy vector of the tracker file
+   (``trk_maint_busy``) and clears a bit when that tracker is free. A write
+   planned before the drain sits in a busy tracker until its last W beat,
+   whether its data is still to come (a back-invalidation answer), it waits
+   behind an older write of its line, or it waits for the memory port.
+2. Once the copy is empty, every such write holds a write-pending-table
+   entry or already has its B, because an entry is taken before the AW and
+   kept until the B. The
+   engine then copies the table's valid vector (``mem_maint_wpt_valid``),
+   clears a bit when that entry is free, and reports done when the copy is
+   empty.
+
+For example, with ``WRITE_CAP`` at 1 a queued write has no AW while the one
+ahead of it waits for its B, but its entry is valid from its acceptance, so
+step 2 waits for it. Both vectors are flops of their units, and an entry or
+tracker that is freed stays free for at least one cycle before it can be
+taken again, so a freed bit is never missed. Operations that take effect
+after the drain started are not waited for, so new traffic cannot hold a
+drain open. The cost is that a drain also waits for operations in progress
+at its start that write nothing, such as core reads.
+
+While a flush is accepted and not done, ``maint_pipe_flush_active`` sends
+dirty WriteBacks and dirty back-invalidation data to memory and drops the LLC
+copy.
 
 ``nb_scrub`` walks every way of every set, offering an ``NB_OP_SCRUB`` pass
 at most every ``NB_SCRUB_CTRL.INTERVAL`` cycles. A scrub pass on a valid busy
@@ -1271,4 +1294,6 @@ Signal                          Type                   From, to     Meaning
 ``maint_pipe_recount_start``    logic                  maint,pipe   an LLC walk starts, recount from zero
 ``maint_pipe_recount_commit``   logic                  maint,pipe   the walk's queue is empty, the recount replaces the counts
 ``maint_pipe_defer``            nb_maint_defer_list_t  maint,pipe   LLC ways the walk deferred, kept out of the recount
+``trk_maint_busy``              logic [79:0]           trk,maint    busy trackers (registered), for the drain
+``mem_maint_wpt_valid``         logic [47:0]           mem,maint    write-pending-table entries in use (registered)
 ==============================  =====================  ===========  ==================================================

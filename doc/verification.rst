@@ -764,6 +764,11 @@ Maintenance, flush and registers
        the flush and residency and occupancy after the reclaim
    * - ``top_walk_idle_flush``
      - The cycles of an idle full flush, with and without dirty lines
+   * - ``top_flush_done_pending_write``
+     - Eight dirty WriteBacks take effect during the SF walk of a flush with
+       ``WRITE_CAP`` at 1 and B after 400 cycles, so their writes queue at
+       the memory port. Memory must hold all eight lines when the flush
+       interrupt rises (design review row MR1)
    * - ``top_walk_scrub_revisit``
      - A patrol pass that meets a busy way comes back to it. Atomics on four
        lines that L2s hold in M own their ways while the holders delay their
@@ -1552,6 +1557,9 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - A flush step in P4 while a core request issues (flush under traffic)
    * - ``cp_flush_step_cleans_dirty_line``
      - A flush step on a dirty line
+   * - ``cp_drain_waits_for_write`` (``nb_maint_chk``)
+     - A maintenance job ends after its drain waited for a write-pending-table
+       entry
    * - ``cp_scrub_pass``
      - A patrol scrub pass
    * - ``cp_halving_with_its_increment`` (``nb_learn_chk``)

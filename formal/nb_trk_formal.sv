@@ -275,6 +275,7 @@ module nb_trk_formal
     .slice_l2_snp_msg          (slice_l2_snp_msg),
     .trk_reg_err_valid         (trk_reg_err_valid),
     .trk_reg_err               (trk_reg_err),
+    .trk_maint_busy            (),
     .trk_mod_want              (trk_mod_want),
     .trk_mod_payload           (trk_mod_payload),
     .mod_trk_load              (any_mod_load),

@@ -224,6 +224,7 @@ module nb_trk_step_formal
     .slice_l2_snp_msg          (snp_msg),
     .trk_reg_err_valid         (err_valid),
     .trk_reg_err               (err),
+    .trk_maint_busy            (),
     .trk_mod_want              (mod_want),
     .trk_mod_payload           (mod_payload),
     .mod_trk_load              (mod_load),

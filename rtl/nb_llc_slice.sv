@@ -259,6 +259,8 @@ module nb_llc_slice
   nb_mem_req_t  trk_mem_wr;
   logic         mem_trk_wr_done_valid;
   nb_trk_t      mem_trk_wr_done_id;
+  logic [NB_TRACKERS-1:0]    trk_maint_busy;
+  logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid;
   logic         mem_lb_wr_valid;
   logic         lb_mem_wr_ready;
   nb_lb_wr_t    mem_lb_wr;
@@ -610,12 +612,8 @@ module nb_llc_slice
     .pipe_trk_alloc_rec_p4  (pipe_trk_alloc_rec_p4),
     .mem_trk_wr_done_valid  (mem_trk_wr_done_valid),
     .mem_trk_wr_done_id     (mem_trk_wr_done_id),
-    .slice_mem_awvalid      (slice_mem_awvalid),
-    .mem_slice_awready      (mem_slice_awready),
-    .slice_mem_awid         (slice_mem_awid),
-    .mem_slice_bvalid       (mem_slice_bvalid),
-    .slice_mem_bready       (slice_mem_bready),
-    .mem_slice_bid          (mem_slice_bid)
+    .trk_maint_busy         (trk_maint_busy),
+    .mem_maint_wpt_valid    (mem_maint_wpt_valid)
   );
 
   nb_scrub #(
@@ -827,6 +825,7 @@ module nb_llc_slice
     .slice_l2_snp_msg          (slice_l2_snp_msg),
     .trk_reg_err_valid         (trk_reg_err_valid),
     .trk_reg_err               (trk_reg_err),
+    .trk_maint_busy            (trk_maint_busy),
     .trk_mod_want              (trk_mod_want),
     .trk_mod_payload           (trk_mod_payload),
     .mod_trk_load              (mod_trk_load),
@@ -1062,6 +1061,7 @@ module nb_llc_slice
     .reg_mem_wr_cap       (reg_mem_wr_cap),
     .mem_reg_err_valid    (mem_reg_err_valid),
     .mem_reg_err          (mem_reg_err),
+    .mem_maint_wpt_valid  (mem_maint_wpt_valid),
     .slice_mem_awvalid    (slice_mem_awvalid),
     .mem_slice_awready    (mem_slice_awready),
     .slice_mem_awid       (slice_mem_awid),

@@ -7,8 +7,7 @@
 // that belongs to an operation in progress is reported back from P4 and put
 // in a small queue, which the walk revisits after its sweep, or earlier when
 // the queue could fill. A job that wrote memory ends
-// only when every write it caused has its B, which we learn by watching the
-// AXI write IDs in flight when the job's own trackers have all retired.
+// only when every memory write planned before its drain started has its B.
 
 module nb_maint
   import nb_pkg::*;
@@ -62,13 +61,9 @@ module nb_maint
   input logic        mem_trk_wr_done_valid,
   input nb_trk_t     mem_trk_wr_done_id,
 
-  // AXI write IDs at the memory port
-  input logic                   slice_mem_awvalid,
-  input logic                   mem_slice_awready,
-  input logic [NB_MEM_ID_W-1:0] slice_mem_awid,
-  input logic                   mem_slice_bvalid,
-  input logic                   slice_mem_bready,
-  input logic [NB_MEM_ID_W-1:0] mem_slice_bid
+  // Drain: busy trackers and write-pending-table entries in use
+  input logic [NB_TRACKERS-1:0]    trk_maint_busy,
+  input logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid
 );
 
   localparam int unsigned LlcSetW = $clog2(LLC_SETS);
@@ -565,40 +560,44 @@ module nb_maint
   // Memory writes waiting for B
   // ---------------------------------------------------------------------------
 
-  // An AW that is presented but not yet taken still belongs to the snapshot,
-  // because its W beats may already have gone
-  logic [NB_WPT_ENTRIES-1:0] aw_open_q;
-  logic [NB_WPT_ENTRIES-1:0] aw_take;
-  logic [NB_WPT_ENTRIES-1:0] b_take;
-  logic [NB_WPT_ENTRIES-1:0] aw_shown;
-  logic [NB_WPT_ENTRIES-1:0] snap_q;
-  logic                      snap_taken_q;
+  // A write is planned once the operation that causes it has taken effect,
+  // even while its data is still on the way (a back-invalidation answer) or
+  // its tracker waits behind an older write of the line. Every such write
+  // lives in a tracker until its last W beat and in a write-pending-table
+  // entry until its B. So we first wait until every tracker busy at the start
+  // has gone, then until every table entry in use at that point is freed.
+  logic [NB_TRACKERS-1:0]    drain_trk_q;
+  logic [NB_WPT_ENTRIES-1:0] drain_wpt_q;
+  logic                      drain_trk_wait_q;
+  logic                      drain_wpt_wait_q;
+  logic                      drain_trk_end;
 
-  always_comb begin
-    aw_take  = '0;
-    b_take   = '0;
-    aw_shown = '0;
-    if (slice_mem_awvalid && mem_slice_awready) aw_take[slice_mem_awid] = 1'b1;
-    if (slice_mem_awvalid) aw_shown[slice_mem_awid] = 1'b1;
-    if (mem_slice_bvalid && slice_mem_bready) b_take[mem_slice_bid] = 1'b1;
-  end
-
-  assign drain_start = (step_q == STEP_DRAIN) && !snap_taken_q && own_idle;
-  assign drain_done  = snap_taken_q && (snap_q == '0);
+  assign drain_start   = (step_q == STEP_DRAIN) && !drain_trk_wait_q && !drain_wpt_wait_q &&
+                         own_idle;
+  assign drain_trk_end = drain_trk_wait_q && (drain_trk_q == '0);
+  assign drain_done    = drain_wpt_wait_q && (drain_wpt_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_open_q    <= '0;
-      snap_q       <= '0;
-      snap_taken_q <= 1'b0;
+      drain_trk_q      <= '0;
+      drain_wpt_q      <= '0;
+      drain_trk_wait_q <= 1'b0;
+      drain_wpt_wait_q <= 1'b0;
     end else begin
-      aw_open_q <= (aw_open_q | aw_take) & ~b_take;
       if (drain_start) begin
-        snap_q       <= (aw_open_q | aw_shown) & ~b_take;
-        snap_taken_q <= 1'b1;
+        drain_trk_q      <= trk_maint_busy;
+        drain_trk_wait_q <= 1'b1;
       end else begin
-        snap_q <= snap_q & ~b_take;
-        if (step_q != STEP_DRAIN) snap_taken_q <= 1'b0;
+        drain_trk_q <= drain_trk_q & trk_maint_busy;
+        if (drain_trk_end) drain_trk_wait_q <= 1'b0;
+      end
+
+      if (drain_trk_end) begin
+        drain_wpt_q      <= mem_maint_wpt_valid;
+        drain_wpt_wait_q <= 1'b1;
+      end else begin
+        drain_wpt_q <= drain_wpt_q & mem_maint_wpt_valid;
+        if (step_q != STEP_DRAIN) drain_wpt_wait_q <= 1'b0;
       end
     end
   end

@@ -40,6 +40,9 @@ module nb_mem_port
     output logic              mem_reg_err_valid,
     output nb_err_evt_t       mem_reg_err,
 
+    // Maintenance drain
+    output logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid,
+
     // AXI4 master
     output logic                       slice_mem_awvalid,
     input  logic                       mem_slice_awready,
@@ -191,7 +194,8 @@ module nb_mem_port
       .wr_rd_free_idx       (wr_rd_free_idx),
       .wr_err_valid         (wr_err_valid),
       .wr_err_line          (wr_err_line),
-      .wr_err_ack           (wr_err_ack)
+      .wr_err_ack           (wr_err_ack),
+      .mem_maint_wpt_valid  (mem_maint_wpt_valid)
   );
 
   // ---------------------------------------------------------------------------

@@ -60,7 +60,10 @@ module nb_mem_wr
     // Error event, held until taken
     output logic          wr_err_valid,
     output nb_line_addr_t wr_err_line,
-    input  logic          wr_err_ack
+    input  logic          wr_err_ack,
+
+    // Entries in use, from acceptance to B
+    output logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid
 );
 
   localparam int unsigned Entries = NB_WPT_ENTRIES;
@@ -255,7 +258,11 @@ module nb_mem_wr
   end
 
   assign wr_rd_free_valid = free_now;
-  assign wr_rd_free_idx   = b_id_q;
+  assign wr_rd_free_idx = b_id_q;
+
+  // An entry drops for at least one cycle between two writes, because the
+  // lowest-free pick sees it free only after the B has cleared it
+  assign mem_maint_wpt_valid = valid_q;
 
   // The line is read a cycle after the entry is freed. A new write can take
   // the entry in that cycle, but its line is written only at the end of it.

@@ -113,6 +113,9 @@ module nb_trackers
     output logic        trk_reg_err_valid,
     output nb_err_evt_t trk_reg_err,
 
+    // Maintenance drain
+    output nb_trk_vec_t trk_maint_busy,
+
     // Modify step
     output nb_mshr_vec_t trk_mod_want,
     output nb_mod_ctl_t  trk_mod_payload   [NB_MSHRS],
@@ -800,6 +803,8 @@ module nb_trackers
       .spare_avail(trk_arb_spare_avail),
       .spare_id(trk_arb_spare_id)
   );
+
+  assign trk_maint_busy = busy;
 
   always_comb begin
     for (int m = 0; m < NB_MSHRS; m++) trk_arb_mshr_free[m] = !busy[m];

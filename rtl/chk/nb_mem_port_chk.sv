@@ -28,6 +28,8 @@ module nb_mem_port_chk
     input logic [5:0] reg_mem_rd_cap,
     input logic [5:0] reg_mem_wr_cap,
 
+    input logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid,
+
     input logic                       slice_mem_awvalid,
     input logic                       mem_slice_awready,
     input logic     [NB_MEM_ID_W-1:0] slice_mem_awid,
@@ -213,6 +215,7 @@ module nb_mem_port_chk
   int            ar_cap_q;
   int            aw_cap_q;
   logic          lb_rd_beat_q;
+  int            writes_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,6 +228,7 @@ module nb_mem_port_chk
       aw_cap_q         <= CapMax;
       lb_rd_beat_q     <= 1'b0;
       aw_waiting_q     <= 1'b0;
+      writes_open_q    <= 0;
       w_done_order_q.delete();
       for (int i = 0; i < NB_MSHRS; i++) begin
         rd_accepted_q[i] <= 1'b0;
@@ -239,6 +243,7 @@ module nb_mem_port_chk
       automatic int rd_delta = 0;
       automatic int wr_delta = 0;
       cycle_q <= cycle_q + 1;
+      writes_open_q <= writes_q.size();
 
       // The AR and AW registers load only in cycles where they are free, so
       // remember the cap in force then
@@ -441,6 +446,24 @@ module nb_mem_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     out_of_reset_q && (b_error_window_q == '0) |-> slice_mem_bready)
   else $error("%m: BREADY low with no write error waiting");
+
+  // Entries in use as the maintenance drain sees them: one for every write
+  // accepted two cycles ago and without a B two cycles ago, and one under
+  // every AW shown and every B taken
+  int entries_in_use;
+
+  assign entries_in_use = $countones(mem_maint_wpt_valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) entries_in_use == writes_open_q)
+  else $error("%m: %0d table entries in use for %0d open writes", entries_in_use, writes_open_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slice_mem_awvalid |-> mem_maint_wpt_valid[slice_mem_awid])
+  else $error("%m: AW id %0d shown for an entry not in use", slice_mem_awid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    b_take && b_open_q[mem_slice_bid] |-> mem_maint_wpt_valid[mem_slice_bid])
+  else $error("%m: B id %0d taken for an entry not in use", mem_slice_bid);
 
   // Outstanding limits never beyond the table size
   assert property (@(posedge clk) disable iff (!rst_n)

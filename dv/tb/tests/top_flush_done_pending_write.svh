@@ -55,6 +55,14 @@ task automatic top_flush_done_pending_write();
       foreach (lines[index]) at_done.push_back(memory_word(lines[index]));
     end
     begin
+      // Status reads keep the watchdog fed while the walks pass an almost
+      // empty slice without a port transfer
+      while (done_cycle < 0) begin
+        wait_cycles(1000);
+        if (done_cycle < 0) reg_read(NB_STATUS, status);
+      end
+    end
+    begin
 `ifdef NB_SLICE_BACKDOOR
       while (!(u_dut.u_maint.sf_phase_q && int'(u_dut.u_maint.sf_set_q) >= 470)) @(posedge clk);
 `endif

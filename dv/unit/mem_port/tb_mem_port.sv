@@ -112,6 +112,7 @@ module tb_mem_port;
       .reg_mem_wr_cap       (reg_mem_wr_cap),
       .mem_reg_err_valid    (mem_reg_err_valid),
       .mem_reg_err          (mem_reg_err),
+      .mem_maint_wpt_valid  (),
       .slice_mem_awvalid    (slice_mem_awvalid),
       .mem_slice_awready    (mem_slice_awready),
       .slice_mem_awid       (slice_mem_awid),

@@ -191,6 +191,7 @@ module tb_trackers;
       .slice_l2_snp_msg          (slice_l2_snp_msg),
       .trk_reg_err_valid         (trk_reg_err_valid),
       .trk_reg_err               (trk_reg_err),
+      .trk_maint_busy            (),
       .trk_mod_want              (),
       .trk_mod_payload           (),
       .mod_trk_load              ('0),
