@@ -462,13 +462,22 @@ failing test stays in ``make test`` and is listed in
        before its B and memory still holds the old data. Back-invalidation
        data of a core read during the flush is missed the same way.
      - Serious
-     - None in this release. The drain must also wait until no tracker holds
-       a write planned while the flush ran (a per-tracker flag), and take
-       its AW snapshot after that.
+     - The interface specification now states which writes a done bit
+       covers: every memory write planned when the job's drain starts,
+       queued ones and back-invalidation data still on its way included. The
+       drain first waits until every tracker busy at its start is free (a
+       write stays in its tracker until its last W beat), then until every
+       write-pending-table entry in use at that point has its B. The tracker
+       file and the memory port export their busy and valid vectors for it.
+       ``nb_maint_chk`` asserts the rule at every done pulse, and
+       ``nb_mem_port_chk`` checks the exported vector against the AXI port.
      - ``top_flush_done_pending_write`` (``WRITE_CAP`` = 1, B after 400
-       cycles, eight WriteBacks in the last SF sets of the walk) fails: 7 of
-       the 8 writes are without their B when the flush interrupt rises.
-       Listed in ``dv/tests/cases/known_issues.txt``.
+       cycles, eight WriteBacks in the last SF sets of the walk) passes with
+       the default watchdog, where it failed with 7 of the 8 writes without
+       their B when the flush interrupt rose. The flush took 2,851 cycles
+       longer than before the fix, about the seven B responses it now waits
+       for. ``top_range_done_pending_write`` covers the range commands the
+       same way.
    * - MR2
      - A range command whose ``END`` is the last line address never ends:
        the walk's line cursor wraps to zero after the last line, so it is

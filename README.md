@@ -132,14 +132,10 @@ These criteria hold:
 
 These criteria do not hold:
 
-- A release must have no known hang or data fault. Two are found and not
-  fixed (design review rows MR1 and MR2). top_range_top_of_space shows that
-  a range clean ending at the last line address never completes, because
-  the walk's line counter wraps. top_flush_done_pending_write shows that
-  `FLUSH_DONE` rises while flush-rule writes held at the memory port by
-  `WRITE_CAP` still wait for their B, so memory can hold old data when
-  software is told the flush is done. Both tests are in
-  `dv/tests/cases/known_issues.txt`.
+- A release must have no known hang or data fault. One is found and not
+  fixed (design review row MR2). top_range_top_of_space shows that a range
+  clean ending at the last line address never completes, because the walk's
+  line counter wraps. The test is in `dv/tests/cases/known_issues.txt`.
 - `make pnr` passes for 20 of the 24 lines of `syn/units.txt`. nb_trk_cam
   misses setup by 9.7 ps after two tries. nb_line_buf failed before detailed
   routing in two tries (global routing overflow at 40%, a buffer detailed
@@ -155,8 +151,10 @@ These criteria do not hold:
 The RTL changed after the last sweep, synthesis and gate-level runs, by the
 fixes of design review rows M1 (a data fault: an atomic under a damaged mark
 left the other beat of its line unpoisoned), A1 (a hang: every WBB could
-wait for a spare WBB) and Q1 (a partition limit test one cycle stale at a
-recount commit). Each figure below names the RTL it was measured on.
+wait for a spare WBB), Q1 (a partition limit test one cycle stale at a
+recount commit) and MR1 (a data fault: `FLUSH_DONE` rose before queued
+memory writes had their B). Each figure below names the RTL it was measured
+on.
 
 ## Measured results
 
@@ -211,7 +209,6 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Issue | Reason |
 |---|---|
 | top_range_top_of_space | A hang: a range clean whose end is the last line address never completes, because the walk's line counter wraps past the end of the address space. Not fixed |
-| top_flush_done_pending_write | Design review row MR1, a data fault seen by software. The flush's drain snapshots only memory writes whose AW was presented, so flush-rule writes held back by `WRITE_CAP` or behind a write of the same line are left out, and `FLUSH_DONE` rises with 7 of 8 such writes still without their B. Not fixed |
 | Maintenance status | Design review rows MR3 and MR4 (minor): the end of a damage-clear walk zeroes the damage status even when a mark was set behind the walk, and a reclaim walk that ends in the cycle of a new narrowing write raises the reclaim interrupt while the next walk is pending |
 | Atomic old-value redirect | `nb_amo_modify` answers an egress read of an MSHR from its old-value store while that MSHR's `old_ready` flag is set, and clears the flag only on that read. A beat-1 read, or a read by the MSHR's next owner before the atomic's DAT was read, would get the old value. The slice is not known to make either read, but no check shows that it cannot |
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
