@@ -476,8 +476,8 @@ failing test stays in ``make test`` and is listed in
        the default watchdog, where it failed with 7 of the 8 writes without
        their B when the flush interrupt rose. The flush took 2,851 cycles
        longer than before the fix, about the seven B responses it now waits
-       for. ``top_range_done_pending_write`` covers the range commands the
-       same way.
+       for. ``top_range_done_pending_write`` (range clean and clean-invalidate,
+       the same memory settings) passes.
    * - MR2
      - A range command whose ``END`` is the last line address never ends:
        the walk's line cursor wraps to zero after the last line, so it is
