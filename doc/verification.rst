@@ -816,11 +816,22 @@ Maintenance, flush and registers
        the flush and residency and occupancy after the reclaim
    * - ``top_walk_idle_flush``
      - The cycles of an idle full flush, with and without dirty lines
+   * - ``top_flush_done_pending_write``
+     - Eight dirty WriteBacks take effect during the SF walk of a flush with
+       ``WRITE_CAP`` at 1 and B after 400 cycles, so their writes queue at
+       the memory port. Memory must hold all eight lines when the flush
+       interrupt rises (design review row MR1)
    * - ``top_walk_scrub_revisit``
      - A patrol pass that meets a busy way comes back to it. Atomics on four
        lines that L2s hold in M own their ways while the holders delay their
        snoop answers, and the scrubber passes those ways meanwhile. Aims at
        ``cp_scrub_pass``
+   * - ``top_range_done_pending_write``
+     - A range clean and a range clean-invalidate of eight dirty lines (four
+       in the LLC, four in M in an L2) with ``WRITE_CAP`` = 1 and every B
+       held 400 cycles. When the ``MAINT_DONE`` interrupt rises, every range
+       write seen at the AXI port must have its B and memory must hold every
+       new value
 
 Every test also ends with a full flush (see `Testbench`_).
 
@@ -1602,6 +1613,9 @@ the requesting core, and "owner" is another core holding the line exclusively.
      - A flush step in P4 while a core request issues (flush under traffic)
    * - ``cp_flush_step_cleans_dirty_line``
      - A flush step on a dirty line
+   * - ``cp_drain_waits_for_write`` (``nb_maint_chk``)
+     - A maintenance job ends after its drain waited for a write-pending-table
+       entry
    * - ``cp_scrub_pass``
      - A patrol scrub pass
    * - ``cp_halving_with_its_increment`` (``nb_learn_chk``)
