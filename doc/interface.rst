@@ -2742,23 +2742,31 @@ Error block
      - RO
      - 0
      - [0] ``LLC_MARKED`` and [1] ``SF_MARKED``: a mark of that array was set
-       since reset or the last clear. [2] ``CLEAR_BUSY``: a clear is running.
+       since reset or the last ``CLEAR`` write. [2] ``CLEAR_BUSY``: a clear
+       is running.
    * - 0x244
      - ``NB_DAMAGE_COUNT``
      - RO
      - 0
      - [15:0] LLC rows and [31:16] SF rows whose mark went from clear to set
-       since reset or the last clear, saturating
+       since reset or the last ``CLEAR`` write, saturating
    * - 0x248
      - ``NB_DAMAGE_CTRL``
      - WO
      - reads 0
-     - [0] ``CLEAR``: clear every damaged mark, then zero
-       ``NB_DAMAGE_STATUS[1:0]`` and ``NB_DAMAGE_COUNT``
+     - [0] ``CLEAR``: zero ``NB_DAMAGE_STATUS[1:0]`` and ``NB_DAMAGE_COUNT``,
+       and start a walk that clears every damaged mark
 
-A clear takes effect for reads that take effect after ``CLEAR_BUSY`` returns
-to 0. A full flush clears marks but leaves ``NB_DAMAGE_STATUS`` and
-``NB_DAMAGE_COUNT`` alone.
+The ``CLEAR`` write zeroes ``NB_DAMAGE_STATUS[1:0]`` and ``NB_DAMAGE_COUNT``
+in the cycle it completes. A mark set in that same cycle is counted after
+the zeroing. The walk then runs while ``CLEAR_BUSY`` reads 1, and every mark
+set while it runs is reported. A mark set in a row the walk has already
+visited stays set in the array, and one set in a row the walk has not yet
+reached is cleared by the walk but stays counted. A clear takes effect for
+reads that take effect after ``CLEAR_BUSY`` returns to 0, except in rows
+marked again behind the walk. A ``CLEAR`` write while a clear runs zeroes the
+status again and starts another walk after the running one. A full flush
+clears marks but leaves ``NB_DAMAGE_STATUS`` and ``NB_DAMAGE_COUNT`` alone.
 
 .. list-table:: First-error kinds (``nb_err_kind_e``) and the fields they fill
    :header-rows: 1

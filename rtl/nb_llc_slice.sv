@@ -321,7 +321,6 @@ module nb_llc_slice
   logic           maint_reg_cmd_done;
   logic           maint_reg_flush_done;
   logic           maint_reg_reclaim_done;
-  logic           maint_reg_damage_done;
   logic           reg_scrub_enable;
   logic [15:0]    reg_scrub_interval;
   logic           maint_arb_valid;
@@ -562,7 +561,6 @@ module nb_llc_slice
     .maint_reg_cmd_done     (maint_reg_cmd_done),
     .maint_reg_flush_done   (maint_reg_flush_done),
     .maint_reg_reclaim_done (maint_reg_reclaim_done),
-    .maint_reg_damage_done  (maint_reg_damage_done),
     .reg_scrub_enable       (reg_scrub_enable),
     .reg_scrub_interval     (reg_scrub_interval)
   );
@@ -590,7 +588,6 @@ module nb_llc_slice
     .maint_reg_cmd_done     (maint_reg_cmd_done),
     .maint_reg_flush_done   (maint_reg_flush_done),
     .maint_reg_reclaim_done (maint_reg_reclaim_done),
-    .maint_reg_damage_done  (maint_reg_damage_done),
     .maint_arb_valid        (maint_arb_valid),
     .maint_arb_pass         (maint_arb_pass),
     .arb_maint_issue_p0     (arb_maint_issue_p0),

@@ -37,7 +37,6 @@ module nb_maint
   output logic maint_reg_cmd_done,
   output logic maint_reg_flush_done,
   output logic maint_reg_reclaim_done,
-  output logic maint_reg_damage_done,
 
   // Arbiter and pipe
   output logic           maint_arb_valid,
@@ -620,8 +619,10 @@ module nb_maint
 
   assign maint_reg_cmd_done = job_done && ((job_q == JOB_RANGE) || (job_q == JOB_SETWAY));
   assign maint_reg_flush_done = job_done && (job_q == JOB_FLUSH);
-  assign maint_reg_reclaim_done = job_done && (job_q == JOB_RECLAIM) && (reclaim_next_q == '0);
-  assign maint_reg_damage_done = job_done && (job_q == JOB_DAMAGE);
+  // A narrowing write in the walk's last cycle is pending too, so it holds
+  // back the done pulse and the next walk follows
+  assign maint_reg_reclaim_done = job_done && (job_q == JOB_RECLAIM) && (reclaim_next_q == '0) &&
+                                  !reg_maint_reclaim_valid;
 
   assign maint_pipe_flush_active = maint_reg_flush_busy;
 

@@ -80,7 +80,6 @@ module nb_regs
   input  logic          maint_reg_cmd_done,
   input  logic          maint_reg_flush_done,
   input  logic          maint_reg_reclaim_done,
-  input  logic          maint_reg_damage_done,
   output logic          reg_scrub_enable,
   output logic [15:0]   reg_scrub_interval
 );
@@ -260,11 +259,18 @@ module nb_regs
     end
   end
 
-  // Damaged-mark status, zeroed when the engine's clear walk is done
+  // Damaged-mark status. The write that starts a clear zeroes it, because a
+  // mark set behind the clear walk stays in the array and must stay reported.
+  // A mark set in the cycle of that write counts after the zeroing.
+  logic        llc_mark_set;
+  logic        sf_mark_set;
   logic        llc_marked_q;
   logic        sf_marked_q;
   logic [15:0] llc_mark_count_q;
   logic [15:0] sf_mark_count_q;
+
+  assign llc_mark_set = pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.llc_mark_set;
+  assign sf_mark_set  = pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.sf_mark_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -272,17 +278,17 @@ module nb_regs
       sf_marked_q      <= 1'b0;
       llc_mark_count_q <= '0;
       sf_mark_count_q  <= '0;
-    end else if (maint_reg_damage_done) begin
-      llc_marked_q     <= 1'b0;
-      sf_marked_q      <= 1'b0;
-      llc_mark_count_q <= '0;
-      sf_mark_count_q  <= '0;
+    end else if (reg_maint_damage_clear) begin
+      llc_marked_q     <= llc_mark_set;
+      sf_marked_q      <= sf_mark_set;
+      llc_mark_count_q <= 16'(llc_mark_set);
+      sf_mark_count_q  <= 16'(sf_mark_set);
     end else begin
-      if (pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.llc_mark_set) begin
+      if (llc_mark_set) begin
         llc_marked_q <= 1'b1;
         if (llc_mark_count_q != 16'hFFFF) llc_mark_count_q <= llc_mark_count_q + 16'd1;
       end
-      if (pipe_reg_err_valid_p4 && pipe_reg_err_cnt_p4.sf_mark_set) begin
+      if (sf_mark_set) begin
         sf_marked_q <= 1'b1;
         if (sf_mark_count_q != 16'hFFFF) sf_mark_count_q <= sf_mark_count_q + 16'd1;
       end

@@ -3,15 +3,28 @@
 module nb_regs_chk
   import nb_pkg::*;
 #(
-    parameter int unsigned Sources = NB_BANKS + 5
+    parameter int unsigned Sources = NB_BANKS + 5,
+    parameter int unsigned IrqBits = 11
 ) (
   input logic        clk,
   input logic        rst_n,
   input logic        source_valid[Sources],
   input nb_err_evt_t source_event[Sources],
   input logic        any_event,
-  input nb_err_evt_t first_event
+  input nb_err_evt_t first_event,
+  input logic               reg_maint_damage_clear,
+  input logic               llc_mark_set,
+  input logic               sf_mark_set,
+  input logic               llc_marked_q,
+  input logic               sf_marked_q,
+  input logic [15:0]        llc_mark_count_q,
+  input logic [15:0]        sf_mark_count_q,
+  input logic [IrqBits-1:0] irq_set,
+  input logic               reclaim_done_q,
+  input logic               maint_reg_reclaim_busy
 );
+
+  localparam int unsigned IrqReclaimDone = 10;
 
   // The first-error record takes the lowest kind code of its cycle
   always @(posedge clk) begin
@@ -30,6 +43,39 @@ module nb_regs_chk
     end
   end
 
+  // Damaged-mark status: every mark event is reported, and only a clear
+  // write zeroes it
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   llc_mark_set |=> llc_marked_q && (llc_mark_count_q != '0))
+  else $error("%m: an LLC mark event was not reported");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sf_mark_set |=> sf_marked_q && (sf_mark_count_q != '0))
+  else $error("%m: an SF mark event was not reported");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !reg_maint_damage_clear |=>
+                   (llc_marked_q >= $past(llc_marked_q)) && (sf_marked_q >= $past(sf_marked_q)) &&
+                   (llc_mark_count_q >= $past(llc_mark_count_q)) &&
+                   (sf_mark_count_q >= $past(sf_mark_count_q)))
+  else $error("%m: damaged-mark status fell without a clear write");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   reg_maint_damage_clear && !llc_mark_set && !sf_mark_set |=>
+                   !llc_marked_q && !sf_marked_q && (llc_mark_count_q == '0) &&
+                   (sf_mark_count_q == '0))
+  else $error("%m: a clear write left damaged-mark status");
+
+  // The reclaim interrupt rises only with RECLAIM_DONE and no walk pending
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   irq_set[IrqReclaimDone] |=> reclaim_done_q && !maint_reg_reclaim_busy)
+  else $error("%m: reclaim interrupt without RECLAIM_DONE, or with a walk pending");
+
 endmodule
 
-bind nb_regs nb_regs_chk #(.Sources(Sources)) u_chk (.*);
+bind nb_regs nb_regs_chk #(
+  .Sources(Sources),
+  .IrqBits(IrqBits)
+) u_chk (
+  .*
+);
