@@ -769,6 +769,11 @@ Maintenance, flush and registers
        lines that L2s hold in M own their ways while the holders delay their
        snoop answers, and the scrubber passes those ways meanwhile. Aims at
        ``cp_scrub_pass``
+   * - ``top_range_top_of_space``
+     - Range cleans that end one line below and at the last line address, a
+       one-line range at the last line, and a set/way clean and
+       clean-invalidate of the last way of the last set. Each must complete
+       and leave the engine free for the next command
 
 Every test also ends with a full flush (see `Testbench`_).
 
