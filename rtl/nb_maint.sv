@@ -162,7 +162,7 @@ module nb_maint
   logic                      wait_p1_q;
   logic                      rewalk_q;
   logic                      sf_phase_q;
-  nb_line_addr_t             cursor_q;
+  logic          [NB_LINE_ADDR_W:0] cursor_q;
   logic          [SlotW:0]   slot_q;
   logic          [SfSetW:0]  sf_set_q;
   logic          [NB_SF_WAYS-1:0] sf_todo_q;
@@ -230,7 +230,9 @@ module nb_maint
   assign slot_set  = slot_q[LlcSetW-1:0];
   assign slot_way  = slot_q[SlotW-1:LlcSetW];
   assign slot_end  = slot_q[SlotW];
-  assign range_end = cursor_q > cmd_q.last;
+  // The cursor has one bit more than a line address, so a range that ends at
+  // the last line address ends when the cursor steps past it
+  assign range_end = cursor_q > {1'b0, cmd_q.last};
   assign mshr_room = mshr_count_q < reg_maint_mshr_cap;
 
   // Revisit a deferred way once the sweep is over, or before the passes that
@@ -250,7 +252,7 @@ module nb_maint
         pass.op    = NB_OP_MAINT_LINE;
         pass.kind  = (cmd_q.op == NB_CMD_RANGE_CLEAN) ? NB_MAINT_CLEAN : NB_MAINT_CLEAN_INVAL;
         pass.inval = (cmd_q.op != NB_CMD_RANGE_CLEAN);
-        pass.line  = cursor_q;
+        pass.line  = cursor_q[NB_LINE_ADDR_W-1:0];
         pass_due   = (step_q == STEP_ISSUE) && !range_end && mshr_room;
       end
       JOB_SETWAY: begin
@@ -365,7 +367,7 @@ module nb_maint
         step_q     <= STEP_ISSUE;
         rewalk_q   <= 1'b0;
         sf_phase_q <= 1'b0;
-        cursor_q   <= cmd_q.start;
+        cursor_q   <= {1'b0, cmd_q.start};
         slot_q     <= '0;
         sf_set_q   <= '0;
         sf_todo_q  <= '0;
