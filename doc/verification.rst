@@ -774,6 +774,11 @@ Maintenance, flush and registers
        one-line range at the last line, and a set/way clean and
        clean-invalidate of the last way of the last set. Each must complete
        and leave the engine free for the next command
+   * - ``top_reclaim_done_pending``
+     - A second narrowing write swept, cycle by cycle, over the end of an
+       idle reclaim walk. The reclaim interrupt must not rise before the walk
+       that the write started is done, and ``RECLAIM_DONE`` never reads 1
+       with ``RECLAIM_BUSY``
 
 Every test also ends with a full flush (see `Testbench`_).
 

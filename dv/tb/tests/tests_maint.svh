@@ -19,3 +19,4 @@
 `include "top_amo_smoke.svh"
 `include "top_amo_random.svh"
 `include "top_amo_race_smoke.svh"
+`include "top_reclaim_done_pending.svh"
