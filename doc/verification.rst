@@ -779,6 +779,12 @@ Maintenance, flush and registers
        idle reclaim walk. The reclaim interrupt must not rise before the walk
        that the write started is done, and ``RECLAIM_DONE`` never reads 1
        with ``RECLAIM_BUSY``
+   * - ``top_damage_clear_behind``
+     - A tag double-bit error found while the damaged-mark clear runs, in an
+       LLC set that the walk has passed for the last time (the walk's SF set
+       counter is probed). After the clear, ``NB_DAMAGE_STATUS`` must read
+       ``LLC_MARKED``, ``NB_DAMAGE_COUNT`` must read one LLC row, the mark
+       must be in the array, and a miss in the set must be poisoned
 
 Every test also ends with a full flush (see `Testbench`_).
 

@@ -20,3 +20,4 @@
 `include "top_amo_random.svh"
 `include "top_amo_race_smoke.svh"
 `include "top_reclaim_done_pending.svh"
+`include "top_damage_clear_behind.svh"
