@@ -21,7 +21,9 @@ gives the failing case, its severity, the fix now in the design, and the
 test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
-given is that of the last CI run (commit ``a7de39b``, see the README). A
+given is that of the last CI run (commit ``a7de39b``, see the README),
+except in rows MR2 to MR4, which give single runs of the named tests on the
+fixed RTL. A
 failing test stays in ``make test`` and is listed in
 ``dv/tests/cases/known_issues.txt``.
 
@@ -475,24 +477,45 @@ failing test stays in ``make test`` and is listed in
        never above ``END``. ``MAINT_BUSY`` stays set and every later
        command, a full flush included, is rejected.
      - Serious (hang)
-     - None in this release. The cursor needs one more bit, or a flag that
-       it has wrapped, in the end test.
-     - ``top_range_top_of_space`` fails: the range ending one line lower
-       completes in 25 cycles, the one ending at the last line is still busy
-       after 4,007. Listed in ``dv/tests/cases/known_issues.txt``.
+     - The range cursor has one bit more than a line address, so it steps
+       past an ``END`` at the last line address. The flush, reclaim, SF and
+       clear walks already count with a top bit that ends their sweep, and a
+       set/way command has no counter. ``nb_maint_chk`` asserts that no walk
+       counter wraps and that a range past its end stops issuing in the next
+       cycle.
+     - ``top_range_top_of_space`` (ranges ending one line below and at the
+       last line, a one-line range at the last line, set/way clean and
+       clean-invalidate of the last way of the last set, then a range)
+       failed before the fix, still busy after 4,007 cycles. With the fix
+       both ranges complete in 25 cycles, the one-line range in 14, and the
+       test passes.
    * - MR3
      - The end of a damage-clear walk zeroes the damage status and count,
        also when a tag double-bit error set a mark behind the walk, and an
        event of that cycle is dropped. Reads stay poisoned.
      - Minor
-     - None. Zero the status when the clear is accepted.
-     - No test, found by reading ``nb_regs``.
+     - The ``CLEAR`` write zeroes the status and count, and a mark event of
+       that cycle counts after the zeroing. The end of the walk no longer
+       touches them. ``nb_regs_chk`` asserts that every mark event is
+       reported and that only a ``CLEAR`` write lowers the status.
+     - ``top_damage_clear_behind`` (a tag double-bit error found behind the
+       walk while the clear runs) was added with the fix and has not been
+       run on either RTL. It is listed in ``dv/tests/cases/known_issues.txt``
+       until it has. The damage tests of the verification plan pass with
+       the fix.
    * - MR4
      - A narrowing mask or limit write in the last cycle of a reclaim walk
        raises the reclaim interrupt although the next walk is pending.
      - Minor
-     - None. Gate the done pulse with the pending request.
-     - No test, found by reading ``nb_maint``.
+     - A reclaim request in the cycle of the done pulse holds it back and
+       starts the next walk, so only the last walk raises ``RECLAIM_DONE``
+       and its interrupt. ``nb_maint_chk`` and ``nb_regs_chk`` assert that
+       the pulse and the interrupt leave no walk pending.
+     - ``top_reclaim_done_pending`` fails before the fix. A mask write that
+       completes in the last cycle of the walk raises the interrupt in the
+       next cycle. It has not been
+       run with the fix and stays listed in
+       ``dv/tests/cases/known_issues.txt`` until it has.
 
 Testbench faults
 ================

@@ -822,6 +822,14 @@ whose probe found a busy entry. The SF walk probes one SF set per pass and then 
 clean-invalidate line pass for each valid entry, so back-invalidations of the
 flush never allocate.
 
+Every walk counter has one bit more than the array or address it steps
+through, so it never wraps. The LLC walks count {way, set} slots and the SF
+and clear walks count SF sets, and the top bit ends their sweep. The range
+cursor is 43 bits wide, so a range whose end is the last line address (byte
+address 0xFFFF_FFFF_FFC0) ends when the cursor steps to 2^42 rather than
+wrapping to line 0. A set/way command has no counter and acts on its one
+way.
+
 A job that wrote memory ends in two steps. First every MSHR it took and every
 victim WBB it created must be free (the WBBs free at their last W beat). Then
 the engine takes a snapshot of the AXI write IDs that have an AW presented or
@@ -829,6 +837,16 @@ taken and no B yet, watches the B channel, and reports done when the snapshot
 is empty. While a flush is accepted and not done, ``maint_pipe_flush_active``
 sends dirty WriteBacks and dirty back-invalidation data to memory and drops
 the LLC copy.
+
+``maint_reg_reclaim_done`` pulses only when no reclaim walk is pending. A
+narrowing mask or limit write in the last cycle of a walk counts as pending,
+so it suppresses the pulse and starts the next walk, and only the last walk
+raises ``RECLAIM_DONE`` and its interrupt. The damaged-mark clear has no done
+pulse. ``nb_regs`` zeroes ``NB_DAMAGE_STATUS`` and ``NB_DAMAGE_COUNT`` on the
+``NB_DAMAGE_CTRL.CLEAR`` write itself, and a mark event of that cycle counts
+after the zeroing. A tag or SF double-bit error that marks a row the clear
+walk has already passed therefore stays reported, as its mark stays in the
+array.
 
 ``nb_scrub`` walks every way of every set, offering an ``NB_OP_SCRUB`` pass
 at most every ``NB_SCRUB_CTRL.INTERVAL`` cycles. A scrub pass on a valid busy
@@ -1257,7 +1275,7 @@ Signal                          Type                   From, to     Meaning
 ``reg_maint_damage_clear``      logic                  regs,maint   ``NB_DAMAGE_CTRL.CLEAR`` written
 ``reg_maint_mshr_cap``          logic [5:0]            regs,maint   ``NB_MSHR_CAPS.MAINT_CAP``
 ``maint_reg_*_busy``            logic                  maint,regs   command, flush, reclaim and clear status
-``maint_reg_*_done``            logic                  maint,regs   one-cycle done pulses
+``maint_reg_*_done``            logic                  maint,regs   one-cycle done pulses of commands, flushes and reclaim walks
 ``maint_arb_valid``             logic                  maint,arb    a pass is offered (a flop)
 ``maint_arb_pass``              nb_maint_pass_t        maint,arb    opcode, kind, line or set, way, needs a spare
 ``arb_maint_issue_p0``          logic                  arb,maint    the pass issued
