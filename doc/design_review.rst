@@ -499,10 +499,9 @@ failing test stays in ``make test`` and is listed in
        touches them. ``nb_regs_chk`` asserts that every mark event is
        reported and that only a ``CLEAR`` write lowers the status.
      - ``top_damage_clear_behind`` (a tag double-bit error found behind the
-       walk while the clear runs) was added with the fix and has not been
-       run on either RTL. It is listed in ``dv/tests/cases/known_issues.txt``
-       until it has. The damage tests of the verification plan pass with
-       the fix.
+       walk while the clear runs) passes with the fix. It has not been run
+       on the RTL before the fix. The damage tests of the verification plan
+       pass with the fix.
    * - MR4
      - A narrowing mask or limit write in the last cycle of a reclaim walk
        raises the reclaim interrupt although the next walk is pending.
