@@ -832,6 +832,22 @@ Maintenance, flush and registers
        held 400 cycles. When the ``MAINT_DONE`` interrupt rises, every range
        write seen at the AXI port must have its B and memory must hold every
        new value
+   * - ``top_range_top_of_space``
+     - Range cleans that end one line below and at the last line address, a
+       one-line range at the last line, and a set/way clean and
+       clean-invalidate of the last way of the last set. Each must complete
+       and leave the engine free for the next command
+   * - ``top_reclaim_done_pending``
+     - A second narrowing write swept, cycle by cycle, over the end of an
+       idle reclaim walk. The reclaim interrupt must not rise before the walk
+       that the write started is done, and ``RECLAIM_DONE`` never reads 1
+       with ``RECLAIM_BUSY``
+   * - ``top_damage_clear_behind``
+     - A tag double-bit error found while the damaged-mark clear runs, in an
+       LLC set that the walk has passed for the last time (the walk's SF set
+       counter is probed). After the clear, ``NB_DAMAGE_STATUS`` must read
+       ``LLC_MARKED``, ``NB_DAMAGE_COUNT`` must read one LLC row, the mark
+       must be in the array, and a miss in the set must be poisoned
 
 Every test also ends with a full flush (see `Testbench`_).
 

@@ -20,3 +20,5 @@
 `include "top_amo_random.svh"
 `include "top_amo_race_smoke.svh"
 `include "top_range_done_pending_write.svh"
+`include "top_reclaim_done_pending.svh"
+`include "top_damage_clear_behind.svh"
