@@ -13,3 +13,4 @@
 `include "top_io_smoke.svh"
 `include "top_io_random.svh"
 `include "top_io_cap.svh"
+`include "top_io_fixed_error_count.svh"
