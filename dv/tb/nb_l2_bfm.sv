@@ -927,6 +927,15 @@ module nb_l2_bfm
     snoop_delay_max = high;
   endfunction
 
+  // Held snoops fall due at once
+  function automatic void release_snoops();
+    foreach (snoop_q[i]) if (snoop_q[i].due > cycle) snoop_q[i].due = cycle;
+  endfunction
+
+  function automatic void held_snoops(output int count);
+    count = snoop_q.size();
+  endfunction
+
   function automatic void set_backpressure(input int snp_pct, input int rsp_pct, input int dat_pct);
     snp_stall_pct = snp_pct;
     rsp_stall_pct = rsp_pct;

@@ -542,6 +542,17 @@ module nb_l2_cluster
     `NB_L2_CORE(core, set_snoop_delay(min_cycles, max_cycles))
   endfunction
 
+  function automatic void l2_release_snoops(input int core);
+    `NB_L2_CORE(core, release_snoops())
+  endfunction
+
+  function automatic int l2_held_snoops(input int core);
+    int count;
+    count = 0;
+    `NB_L2_CORE(core, held_snoops(count))
+    return count;
+  endfunction
+
   function automatic void l2_set_backpressure(input int snp_pct, input int rsp_pct,
                                               input int dat_pct);
     for (int c = 0; c < NB_CORES; c++) begin

@@ -4,3 +4,4 @@
 `include "top_walk_idle_flush.svh"
 `include "top_walk_revisit.svh"
 `include "top_walk_scrub_revisit.svh"
+`include "top_walk_llc_defer.svh"
