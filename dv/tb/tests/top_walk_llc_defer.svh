@@ -13,7 +13,9 @@
 
 localparam int LLC_DEFER_REGION = 22;
 localparam int LLC_DEFER_SET = 120;
-localparam int LLC_DEFER_HOLD_LIMIT = 60000;
+// The tracker checker fails a tracker that stays busy for 4,096 cycles, so the
+// answer is held for 3,300 cycles at most
+localparam int LLC_DEFER_HOLD_LIMIT = 3300;
 
 bit llc_defer_probe_on = 1'b0;
 int llc_defer_busy_passes[int];
@@ -49,6 +51,7 @@ task automatic top_walk_llc_defer();
   longint flush_start;
   longint flush_done;
   longint released;
+  longint held_from;
   int written;
   bit passed;
   int busy;
@@ -94,6 +97,7 @@ task automatic top_walk_llc_defer();
   // The atomic waits for core 2's answer, which core 2 holds
   l2_set_snoop_delay(2, 1000000, 1000000);
   atomic_done = 1'b0;
+  held_from = cycle;
   fork
     begin
       l2_atomic(3, target, NB_AMO_ADD, 1'b1, 64'd5, 64'd0, old_value, atomic_error);
@@ -118,7 +122,7 @@ task automatic top_walk_llc_defer();
     begin
       written = 0;
       while (written < markers.size() && flush_done == 0 &&
-             cycle - flush_start < longint'(LLC_DEFER_HOLD_LIMIT)) begin
+             cycle - held_from < longint'(LLC_DEFER_HOLD_LIMIT)) begin
         wait_cycles(16);
         written = 0;
         foreach (markers[i]) if (count_mem(1'b1, line_of(markers[i]), flush_start) > 0) written++;
@@ -128,7 +132,7 @@ task automatic top_walk_llc_defer();
                markers.size(), cycle - flush_start, passed);
       tb_check(flush_done == 0, "FLUSH_DONE while the atomic still waited for its snoop answer");
       tb_check(written == markers.size(), $sformatf(
-               "window not reached: %0d of %0d markers written in %0d cycles while the target way was owned",
+               "window not reached: %0d of %0d markers written while the target way was owned for %0d cycles",
                written, markers.size(), LLC_DEFER_HOLD_LIMIT));
       released = cycle;
       l2_set_snoop_delay(2, 0, 0);
