@@ -58,8 +58,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # nb_scrub (722 pins, 304 cells) had room for 524 pins, and that of
 # nb_issue_arb (7,704 pins, 12,300 cells) for 2,556 (see the parts below).
 NB_UTILIZATION_nb_scrub     = 10
-# The line buffers' 16 macros leave narrow channels at 40%, where global
-# routing kept 59 overflows
 NB_UTILIZATION_nb_line_buf  = 30
 ifneq ($(NB_UTILIZATION_$(NB_TOP)),)
 export CORE_UTILIZATION ?= $(NB_UTILIZATION_$(NB_TOP))
@@ -70,12 +68,16 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 export MACRO_PLACE_HALO  = 2 2
 
-# At 30% the line buffers route without overflow, but the slew repair after
-# global routing put a buffer where detailed placement could not legalize it
-# (DPL-0036), so that repair is skipped and the routed layout is judged as it
-# stands
+# Macros of the line buffers
+# The macro placer packed the 16 macros of nb_line_buf against two die edges,
+# 4 um apart with their pin edges facing the backs of their neighbours. At
+# 40% global routing kept 59 overflows in those channels, and at 30% a
+# buffer of the repair after global routing could not be legalized there
+# (DPL-0036). The unit therefore places its macros itself, one row per array
+# and one column per bit range, each macro an island with a wide channel on
+# its pin side (syn/macros_nb_line_buf.tcl).
 ifeq ($(NB_TOP),nb_line_buf)
-export SKIP_INCREMENTAL_REPAIR = 1
+export MACRO_PLACEMENT_TCL = $(NB_ROOT)/syn/macros_nb_line_buf.tcl
 endif
 
 # Macros of the staged RAM
@@ -129,12 +131,13 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export PRE_IO_PLACEMENT_TCL = $(NB_ROOT)/syn/clock_pin.tcl
 endif
 
-# Hold repair of the parts and of the I/O port keeps 20 ps in hand. The
-# removal checks of rst_n in nb_trk_errors passed the repair after CTS and
-# global routing and failed by 2.7 ps at BC after detailed routing, and so did
-# the write data of the I/O port's staging macros (2.9 ps).
+# Hold repair of the parts, the I/O port and the line buffers keeps 20 ps in
+# hand. The removal checks of rst_n in nb_trk_errors passed the repair after
+# CTS and global routing and failed by 2.7 ps at BC after detailed routing,
+# and so did the write data of the I/O port's staging macros (2.9 ps). The
+# line buffers keep the same margin for the write data of their macros.
 NB_PARTS = nb_trk_errors nb_trk_alloc nb_trk_req_store nb_tag_lookup nb_part nb_decide \
            nb_trk_cam nb_trk_table nb_snoop_engine nb_trk_complete
-ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port),)
+ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port nb_line_buf),)
 export HOLD_SLACK_MARGIN = 20
 endif
