@@ -80,7 +80,9 @@ Setting                            Purpose
                                    the edge of that die (10 for
                                    ``nb_scrub``, and the parts below), and
                                    50 with an aspect of 1.45 and its own
-                                   macro placement for ``nb_ram_sp_staged``
+                                   macro placement for ``nb_ram_sp_staged``,
+                                   and 30 with its own macro placement for
+                                   ``nb_line_buf``
 ``PLACE_DENSITY = 0.55``           leaves room for the macro halos
 =================================  ==========================================
 
@@ -2017,16 +2019,62 @@ WC and +20.7 ps at BC (removal of ``rst_n``), 12,739 cells, 33 minutes,
 router peak 4.1 GB. The limit test's new select at a recount commit is not
 on the worst path of the part.
 
-``nb_line_buf`` has no layout after two tries, and is listed as a miss.
-Synthesis gives 27,267 cells, 2,927 flops, 16 macros and +424.0 ps of setup
-at WC. At the default 40% utilization global routing ended with 59
-overflows (``GRT-0116``), spread over M2 to M7 in the narrow channels
-between the macros. At 30% global routing had no overflow, but the slew
-repair that follows it inserted 24 buffers, one of which detailed placement
-could not legalize (``DPL-0036``), so the flow stopped before detailed
-routing. ``syn/config.mk`` now skips that repair for the unit; a third try
-in that form was started and stopped for want of memory beside a CI run, so
-it has no result.
+The line buffers (``nb_line_buf``) synthesize to 27,267 cells, 2,927 flops,
+16 macros and +424.0 ps of setup at WC. The first two tries left the macros
+to the macro placer and failed before detailed routing. At the default 40%
+utilization global routing ended with 59 overflows (``GRT-0116``), spread
+over M2 to M7 in the narrow channels between the macros. At 30% global
+routing had no overflow, but the slew repair that follows it inserted 24
+buffers, one of which detailed placement could not legalize (``DPL-0036``).
+
+To see where the congestion sits, we ran the flow of the unit to its grt target
+in the form of those tries (30%, with the repair after global
+routing skipped) on the RTL of ``23de42d``. The placer put the macros
+against the left and bottom edges of the 143 um die, in columns 4 um apart.
+Every pin of a fakeregfile macro is on one side (212 pins along 33.6 um on
+the MSHR macros, 154 along 16.8 um on the WBB macros), and each of those
+sides faced the back of the next macro. With the 2 um halos the gaps hold
+no cells at all. Global routing cleared its overflow only in the 24th of
+its 30 extra iterations. After the fifth, 501 gcells overflowed (726 tracks),
+500 of them in the horizontal direction. All but a few lie in the 40 by 40 um
+corner where the 12 WBB macros stand and along the left edge beside the
+MSHR macros. The nets through them are mostly read data leaving the macros:
+the bank read ports ``lb_dat_rdata`` make 2,926 of the 5,599 entries, the
+macro outputs, the ALU read port and the port buffers most of the rest,
+then the bank fill inputs and the tie nets of the write masks. The write
+data into the macros appears only 17 times.
+
+The unit is a crossbar cut by bit. The write mux of an array takes the same
+bit of each of its writers, and the read mux of each reader takes the same
+bit of all three arrays, so the wires of one bit stay among themselves but
+reach every array. ``syn/macros_nb_line_buf.tcl`` now places the macros for
+that (``MACRO_PLACEMENT_TCL``). Each array has one row, with the MSHR array
+between the two WBB arrays and 17.8 um of open core between the rows. Within
+a row each macro stands at the right end of the column of its own bits,
+facing left, so bit 100 of all three arrays lies in one vertical band of the
+die. Every macro is an island with 24 um (MSHR) or 15.7 um (WBB) of core on
+its pin side and routing on all layers around it. The repair after global
+routing runs again, because the closed gaps where its buffer failed are gone,
+and the unit repairs hold with the 20 ps margin of the I/O port, whose
+staging macros missed hold at their write-data pins by 2.9 ps.
+
+The third try ran ``make -C syn unit UNIT=nb_line_buf UNIT_STAGE=finish``
+(``NUM_CORES=3``) from an empty folder on the tree of ``c7ab460``, whose RTL
+is that of ``23de42d``. Against the diagnostic run of the old form, global
+placement ended at 308,702 um of wire instead of 444,372 um, and global
+routing needed one extra iteration instead of 24, with 427,644 um of wire
+instead of 620,060 um and 22.7% of the routing resources in use instead of
+33.8%. No layer overflowed. The repair after global routing found one slew
+violation and inserted one buffer, then 154 hold buffers for 121 endpoints,
+and detailed placement legalized all of them. After that repair the worst
+setup slack was +136.9 ps over both corners. Detailed routing started 14 minutes into
+the run. Its first pass left 12,507 violations with the router at 12.6 GB
+(peak).
+
+That try had not finished detailed routing when these figures were taken,
+so the unit has no release line yet and stays listed as a miss. Its report
+will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
+``syn/summary.py --release``.
 
 Gate-level check
 ----------------
@@ -2260,7 +2308,8 @@ Not run
   repair; its RTL has changed since by the spare rule of design review row
   A1), of ``nb_ram_sp_staged`` (its second try was stopped in detailed
   routing) and of ``nb_line_buf`` (two tries failed before detailed
-  routing, see Layout).
+  routing, and the third, with its own macro placement, has no result from
+  detailed routing yet, see Layout).
 * Top-level tests on the netlist other than top_smoke and top_hit_latency
   (seed 1 each). top_hit_latency ran on the build of ``make
   gate-slice-test`` but not through the target, which rebuilds for every
