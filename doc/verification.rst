@@ -1849,7 +1849,7 @@ it waited three cycles and hit the point.
 Mutants
 =======
 
-The mutants are deliberate test bugs. ``dv/mutants/table.tsv`` holds 36
+The mutants are deliberate test bugs. ``dv/mutants/table.tsv`` holds 35
 one-line faults, drawn with shuf by ``dv/mutants/draw.py``, half of them in
 control lines. M01 to M20 come from the data array, RAM wrappers, ECC, line
 buffer, memory port and egress, M21 to M30 from the trackers, tag pipeline,
@@ -1857,6 +1857,10 @@ maintenance, ingress and I/O port, and M31 to M36 (a later draw, one row per
 file) from the atomic modify step and ALU, the partitions, the register file
 and the learning units. Each row names its test, a unit testbench where the
 unit has one and otherwise one top-level test with its seed.
+
+Row M28 (a fault in the snapshot of the maintenance drain) left the table
+when the drain was rewritten to wait for every write planned at its start,
+because its line is gone.
 
 ``make mutants`` applies every row to a copy of the tree and fails unless
 each one is killed, proved equivalent by eqy, waived, or listed in
@@ -1905,7 +1909,7 @@ run on a loaded machine, which gave the same outcome for every row.
    * - M22
      - ``top_random_16core``
      - killed (``a_head_retires`` of the tracker checker)
-   * - M24, M28
+   * - M24
      - ``top_maint_smoke``
      - killed
    * - M25
