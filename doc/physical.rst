@@ -2000,8 +2000,15 @@ Before placement the old path had 194.2 ps, so the layout lost about 204 ps
 on it, mostly in the buffer tree of ``p4_line`` and the wires across the
 die. The worst path of the part is now the P1 compare, from ``p1_line`` to
 ``p1_match`` (crossing at 1,600 ps), which the change does not touch and
-which had 224.8 ps before placement in the run before it. The layout of this
-RTL is still to be made.
+which had 224.8 ps before placement in the run before it.
+
+The third layout, on this RTL (tree of ``917a337``, by the step that ``make
+pnr`` runs), meets every criterion. All 17,712 nets are routed with no DRC
+violation in 27 minutes, the router peaking at 2.9 GB. Setup is +9.0 ps at
+WC and +315.5 ps at BC, hold +132.8 ps at WC and +49.9 ps at BC, with
+14,012 cells. The worst path is the P1 compare (``p1_line`` to
+``p1_match``), as the synthesis predicted, and placement and routing took
+about 254 ps of its 263.0 ps, so its margin is thin.
 
 ``nb_snoop_engine`` meets every criterion on the default 40% die (81 um) with
 a pin on every track, from the same tree as ``nb_trk_alloc``. It passes by a

@@ -117,46 +117,38 @@ several release criteria do not hold.
 These criteria hold:
 
 - Every feature of the requirements is built and runs at the top level.
-- `.ci/run` passes on a clean clone of `a7de39b` (lint, test, coverage,
-  elab, mutants and formal), with coverage and mutants at their targets.
-- The full-size slice of the final RTL meets setup at WC before placement
-  (`make synth`).
-- The synthesized 256 KiB slice leaves reset with every control output known
-  in Icarus (`make gate-slice`), and top_smoke passes on its netlist (`make
-  gate-slice-test`), on the RTL before the three fixes below.
-- Every random top-level test passed seeds 1 to 20 on the RTL before the
-  three fixes (`dv/seed_sweep.sh`, doc/verification.rst). On the RTL with
-  the fixes of M1 and A1, top_amo_random, top_amo_race_smoke and
-  top_amo_smoke pass seeds 1 to 6.
+- No hang or data fault is known. The faults of design review rows MR1 to
+  MR4, A2 and P1 and the atomic old-value redirect are fixed, and each has a
+  top-level or unit test that fails on the RTL before its fix and passes on
+  it (doc/design_review.rst).
+- `.ci/run` passed on a clean clone of `a7de39b`. On the final RTL it was
+  started on a clean clone of `5c97948`, and its outcome is not recorded
+  here.
 - The protocol models find no error (`make model`).
 
 These criteria do not hold:
 
-- A release must have no known hang or data fault. One is found and not
-  fixed (design review row MR2). top_range_top_of_space shows that a range
-  clean ending at the last line address never completes, because the walk's
-  line counter wraps. The test is in `dv/tests/cases/known_issues.txt`.
-- `make pnr` passes for 20 of the 24 lines of `syn/units.txt`. nb_trk_cam
-  misses setup by 9.7 ps after two tries. nb_line_buf failed before detailed
-  routing in two tries (global routing overflow at 40%, a buffer detailed
-  placement could not legalize at 30%). A third try with its own macro
-  placement routed globally without overflow and has no result from
-  detailed routing yet. nb_issue_arb and nb_ram_sp_staged
-  have no finished layout after two tries, both stopped in detailed routing
-  for memory.
-- The whole-lifetime completion bound is undecided. `trk_flow` checks the
-  composition of the stage bounds only to 30 steps, and the unbounded proof
-  of the line rule runs only outside CI (about 26 minutes).
+- The final RTL has not been measured again. The full-size and 256 KiB
+  synthesis, both gate-level runs and the seed sweep of seeds 1 to 20 are of
+  the RTL of `b265dbf` and `55edead`, before the fixes of rows M1, A1, Q1,
+  MR1 to MR4, A2 and P1, the exact old-value redirect and the CAM's head
+  pick moved into the tracker file.
+- `make pnr` passes for 21 of the 24 lines of `syn/units.txt`. nb_trk_cam
+  passes on the final RTL with +9.0 ps of setup at WC. nb_ram_sp_staged
+  routed clean on its third try but misses hold at BC by 4.9 ps, and its
+  next try keeps a 20 ps hold margin. nb_line_buf, with its own macro
+  placement, routed globally without overflow and was stopped in detailed
+  routing (7,334 violations at 60% of the second pass). nb_issue_arb has no
+  layout of its final RTL. nb_ingress, nb_regs, nb_io_port, nb_maint,
+  nb_mem_port, nb_egress and nb_amo_modify changed after their passing
+  layouts.
+- The whole-lifetime completion bound is undecided. The stages each tracker
+  life enters are checked against the flows of `trk_sum` only to 20 steps
+  (`trk_life_bmc`), and the unbounded `trk_life` is undecided.
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
-  ports.
+  ports. top_reclaim_done_pending has not run on the fixed RTL outside CI.
 
-The RTL changed after the last sweep, synthesis and gate-level runs, by the
-fixes of design review rows M1 (a data fault: an atomic under a damaged mark
-left the other beat of its line unpoisoned), A1 (a hang: every WBB could
-wait for a spare WBB), Q1 (a partition limit test one cycle stale at a
-recount commit) and MR1 (a data fault: `FLUSH_DONE` rose before queued
-memory writes had their B). Each figure below names the RTL it was measured
-on.
+Each figure below names the RTL it was measured on.
 
 ## Measured results
 
@@ -189,7 +181,7 @@ in Verilator.
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 20 of 24 lines pass: nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). nb_amo_modify and nb_part were laid out again on the final RTL (+524.6 ps and +32.3 ps of setup at WC), and nb_trk_complete, nb_trk_table and nb_io_port are new passes (+85.7, +95.7 and +244.9 ps). nb_trk_cam misses setup at WC by 9.7 ps. nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
+| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 21 of 24 lines pass: nb_trk_cam on the final RTL (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). nb_amo_modify and nb_part were laid out again on the final RTL (+524.6 ps and +32.3 ps of setup at WC), and nb_trk_complete, nb_trk_table and nb_io_port are new passes (+85.7, +95.7 and +244.9 ps). nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
@@ -216,7 +208,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
-| Layout | The slice as a whole is not laid out, and 4 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam misses setup at WC by 9.7 ps after two tries. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
+| Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | The last `.ci/run` took 31 minutes beside two layouts and a synthesis, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
 | Mutants | A fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. A C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed, although the runner retries a killed build |
