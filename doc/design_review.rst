@@ -534,9 +534,11 @@ failing test stays in ``make test`` and is listed in
        the pulse and the interrupt leave no walk pending.
      - ``top_reclaim_done_pending`` fails before the fix. A mask write that
        completes in the last cycle of the walk raises the interrupt in the
-       next cycle. It has not been
-       run with the fix and stays listed in
-       ``dv/tests/cases/known_issues.txt`` until it has.
+       next cycle. With the fix it still fails: a write that completes in
+       the walk's last cycle raises the interrupt 6 cycles later, before the
+       walk it asked for has run, so the request reaches the engine after
+       its done pulse. Not fixed in full, listed in
+       ``dv/tests/cases/known_issues.txt``.
 
 Testbench faults
 ================

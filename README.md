@@ -146,7 +146,7 @@ These criteria do not hold:
   life enters are checked against the flows of `trk_sum` only to 20 steps
   (`trk_life_bmc`), and the unbounded `trk_life` is undecided.
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
-  ports. top_reclaim_done_pending has not run on the fixed RTL outside CI.
+  ports. top_reclaim_done_pending still fails (design review row MR4, minor): a narrowing write in the last cycle of a reclaim walk raises the reclaim interrupt 6 cycles later, before the walk it asked for.
 
 Each figure below names the RTL it was measured on.
 
