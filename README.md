@@ -121,9 +121,13 @@ These criteria hold:
   MR4, A2 and P1 and the atomic old-value redirect are fixed, and each has a
   top-level or unit test that fails on the RTL before its fix and passes on
   it (doc/design_review.rst).
-- `.ci/run` passed on a clean clone of `a7de39b`. On the final RTL it was
-  started on a clean clone of `5c97948`, and its outcome is not recorded
-  here.
+- `.ci/run` passes on a clean clone of `5c97948`, the final RTL, with an
+  empty HOME: lint 10 s, test 1,720 s (122 passed, 2 known failures),
+  coverage 9 s (lines 98.9%, branches 98.6%, 138 of 138 cover points), elab
+  14 s, mutants 1,403 s (35 rows: 32 killed, 1 equivalent, 2 waived), formal
+  181 s. It took 56 minutes beside a tb_top build and test runs, above the
+  half hour the requirements aim at. The later commits change documents,
+  known_issues.txt and the line number of mutant row M07.
 - The protocol models find no error (`make model`).
 
 These criteria do not hold:
