@@ -1437,7 +1437,19 @@ endpoints (TNS -14.4 ps), all from the write-data staging flops to the
 CTS left those paths with a few picoseconds that detailed routing then took,
 as it did for the removal checks of ``nb_trk_errors`` and the staging macros
 of the I/O port. The unit now keeps the 20 ps hold margin of those units in
-its repair (``syn/config.mk``), and that form has not run yet.
+its repair (``syn/config.mk``).
+
+The fourth layout is that form, on the tree of ``8c51203`` (the unit's files
+are those of the third), with simulation builds and tests beside it. It meets
+every criterion:
+
+.. code-block:: text
+
+   nb_ram_sp_staged PASS  nets 12694/12694 routed, DRC 0, WC setup 1404.9/0.0, hold WC 69.3 BC 3.2, BC setup 1731.0 ps, cells 10132, area 26238.3 um2, 48 min
+
+The hold repair added about 950 nets against the third try, and the worst
+hold path at BC is still a write-data staging flop to a macro's ``wd_in``
+pin, now with +3.2 ps. The router peaked at about 13 GB.
 
 The worst setup path of ``nb_regs`` is a port path from the APB inputs to
 the reclaim start of a partition write (``apb_slice_pstrb`` to
