@@ -128,6 +128,20 @@ The unit testbenches each have their own model of the unit's rules.
    * - ``tb_part_limit``
      - The limit test of fills one and two cycles after a recount commit,
        against the occupancy of the specification (design review row Q1)
+   * - ``tb_maint``
+     - The maintenance engine at 16 LLC sets, with the testbench playing the
+       arbiter, the tag pipeline and the trackers. Ways, SF entries and lines
+       are busy at random, one way for thousands of cycles, and P1 squashes
+       and links passes. Every slot of a flush or reclaim walk, every SF set
+       of the SF walk and of the damaged-mark clear, every line of a range
+       and the way of a set/way command must act exactly once, a deferred
+       way or SF set must be revisited until it acts, and
+       ``maint_pipe_defer`` must follow the queue within a cycle. A done
+       pulse must come after every tracker and write-pending entry that was
+       in use when the job's own work ended has been seen free. It also
+       checks the status bits, the recount pulses and ``MAINT_CAP``, resets
+       the engine in a flush, a reclaim walk and a damaged-mark clear, and
+       fails if it caused no deferral, revisit, squash or drain wait
    * - ``tb_ram``, ``tb_ram_tiles``
      - The RAM wrappers, their simulation models, backdoor and macro tiling
 
@@ -782,6 +796,8 @@ Atomics
 
 Maintenance, flush and registers
 --------------------------------
+
+Unit testbench: ``tb_maint``.
 
 .. list-table::
    :header-rows: 1
