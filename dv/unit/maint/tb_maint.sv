@@ -199,6 +199,7 @@ module tb_maint;
     bit   deferred[Slots];
     bit   flight[Slots];
     int   defer_at[Slots];
+    bit   acted[Slots];
     int   undefer_at[Slots];
     int   deferred_count;
   } llc_walk_t;
@@ -211,6 +212,7 @@ module tb_maint;
     bit seen[SfSets];
     bit deferred[SfSets];
     bit flight[SfSets];
+    bit acted[SfSets];
   } sf_walk_t;
 
   llc_walk_t     llc_walk;
@@ -765,6 +767,8 @@ module tb_maint;
         default: ;
       endcase
       busy = take && ((now < llc_busy_end[set][way]) || (entry.dirty && p4.spare < 0));
+      if (p4.pass.kind inside {NB_MAINT_FLUSH_LLC, NB_MAINT_RECLAIM} && !busy)
+        llc_walk.acted[p4.slot] = 1'b1;
       if (take && !busy) begin
         if (entry.dirty) begin
           count_victims++;
@@ -798,6 +802,8 @@ module tb_maint;
         result.sf_line[sf_way]  = sf[sf_set][sf_way].valid ? sf[sf_set][sf_way].line :
                                   nb_line_addr_t'(random_bits());
       end
+      if (p4.pass.kind == NB_MAINT_SF_PROBE && (result.sf_valid & result.sf_busy) == '0)
+        sf_walk.acted[sf_set] = 1'b1;
       p4_report = 1'b1;
     end else if ($urandom_range(99) < 5) begin
       // A victim of other traffic, which is not the engine's
@@ -878,16 +884,16 @@ module tb_maint;
   // Busy ways and entries, trackers, write-pending table
   // ---------------------------------------------------------------------------
 
-  task automatic step_busy();
+  // An owner that lets go of its way or entry leaves something behind in about
+  // half of the cases. This runs ahead of P4, so a pass that acts in this
+  // cycle sees it.
+  task automatic expire_busy();
     for (int set = 0; set < Sets; set++) begin
       for (int way = 0; way < Ways; way++) begin
         if (llc_busy_end[set][way] == now) begin
-          // The owner leaves something behind in about half of the cases
           if ($urandom_range(99) < 50) begin
             llc[set][way] = new_llc_line(set);
-            if (llc_walk.active && llc_walk.effective[slot_of(set, way)] != 0)
-              llc_changed[set][way] = 1'b1;
-            if (llc_walk.complete) llc_changed[set][way] = 1'b1;
+            if (llc_walk.active && llc_walk.acted[slot_of(set, way)]) llc_changed[set][way] = 1'b1;
           end
         end
       end
@@ -899,12 +905,14 @@ module tb_maint;
           if (pick == 0) sf[sf_set][way].valid = 1'b0;
           if (pick == 1) begin
             sf[sf_set][way] = new_sf_entry(sf_set);
-            if (sf_walk.active && (sf_walk.effective[sf_set] != 0 || sf_walk.complete))
-              sf_changed[sf_set] = 1'b1;
+            if (sf_walk.active && sf_walk.acted[sf_set]) sf_changed[sf_set] = 1'b1;
           end
         end
       end
     end
+  endtask
+
+  task automatic step_busy();
     if ($urandom_range(999) < busy_percent * 10) begin
       int set = $urandom_range(Sets - 1);
       int way = $urandom_range(Ways - 1);
@@ -1143,6 +1151,7 @@ module tb_maint;
     p4 = p3;
     p3 = p2;
     p2 = p1;
+    expire_busy();
     evaluate_p4();
     p1 = issue_q;
     issue_q.valid = 1'b0;
@@ -1326,6 +1335,7 @@ module tb_maint;
       llc_walk.deferred[slot]   = 1'b0;
       llc_walk.flight[slot]     = 1'b0;
       llc_walk.defer_at[slot]   = -1;
+      llc_walk.acted[slot]      = 1'b0;
       llc_walk.undefer_at[slot] = -100;
     end
   endfunction
@@ -1339,6 +1349,7 @@ module tb_maint;
       sf_walk.seen[sf_set]      = 1'b0;
       sf_walk.deferred[sf_set]  = 1'b0;
       sf_walk.flight[sf_set]    = 1'b0;
+      sf_walk.acted[sf_set]     = 1'b0;
     end
   endfunction
 
