@@ -432,15 +432,17 @@ module tb_maint;
     llc_line_t entry;
     entry.valid = 1'b1;
     entry.dirty = ($urandom_range(99) < 50);
-    entry.part  = nb_part_t'($urandom_range(3));
-    entry.line  = (nb_line_addr_t'($urandom_range(32'h000F_FFFF, 1)) << 4) | nb_line_addr_t'(set);
+    entry.part = nb_part_t'($urandom_range(3));
+    entry.line = (nb_line_addr_t'($urandom_range(32'h000F_FFFF, 1)) << $clog2(Sets)) |
+        nb_line_addr_t'(set);
     return entry;
   endfunction
 
   function automatic sf_entry_t new_sf_entry(int sf_set);
     sf_entry_t entry;
     entry.valid = 1'b1;
-    entry.line = (nb_line_addr_t'($urandom_range(32'h000F_FFFF, 1)) << 5) | nb_line_addr_t'(sf_set);
+    entry.line = (nb_line_addr_t'($urandom_range(32'h000F_FFFF, 1)) << $clog2(SfSets)) |
+        nb_line_addr_t'(sf_set);
     return entry;
   endfunction
 
