@@ -193,6 +193,7 @@ module tb_maint;
     int   start;
     int   last_first;
     int   last_report;
+    int   sweep_end;
     bit   committed;
     int   effective[Slots];
     bit   seen[Slots];
@@ -569,7 +570,8 @@ module tb_maint;
       if (slot <= llc_walk.last_first)
         error($sformatf(
               "LLC walk: first visit of slot %0d after slot %0d", slot, llc_walk.last_first));
-      llc_walk.last_first   = slot;
+      llc_walk.last_first = slot;
+      if (slot == Slots - 1) llc_walk.sweep_end = now;
       llc_walk.seen[slot]   = 1'b1;
       llc_walk.flight[slot] = 1'b1;
     end else begin
@@ -846,9 +848,12 @@ module tb_maint;
                 "LLC walk: %0d deferred ways, more than the queue holds", llc_walk.deferred_count));
       end else begin
         llc_walk.effective[slot]++;
+        // Once the sweep is over, the walk only comes back to its queue, so
+        // the way held longest must act soon after it is freed
         if (slot == long_slot && now > long_end) begin
-          if (now - long_end > long_delay_max) long_delay_max = now - long_end;
-          if (now - long_end > 300)
+          int from = (llc_walk.sweep_end > long_end) ? llc_walk.sweep_end : long_end;
+          if (now - from > long_delay_max) long_delay_max = now - from;
+          if (now - from > 300)
             error($sformatf(
                   "way held %0d cycles acted on %0d cycles after it was freed",
                   long_end - llc_walk.start,
@@ -1329,6 +1334,7 @@ module tb_maint;
     llc_walk.start          = -1;
     llc_walk.last_first     = -1;
     llc_walk.last_report    = -1;
+    llc_walk.sweep_end      = -1;
     llc_walk.committed      = 1'b0;
     llc_walk.deferred_count = 0;
     for (int slot = 0; slot < Slots; slot++) begin
