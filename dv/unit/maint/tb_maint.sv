@@ -850,7 +850,7 @@ module tb_maint;
         llc_walk.effective[slot]++;
         // Once the sweep is over, the walk only comes back to its queue, so
         // the way held longest must act soon after it is freed
-        if (slot == long_slot && now > long_end) begin
+        if (slot == long_slot && now > long_end && llc_walk.sweep_end >= 0) begin
           int from = (llc_walk.sweep_end > long_end) ? llc_walk.sweep_end : long_end;
           if (now - from > long_delay_max) long_delay_max = now - from;
           if (now - from > 300)
