@@ -137,11 +137,13 @@ The unit testbenches each have their own model of the unit's rules.
        and the way of a set/way command must act exactly once, a deferred
        way or SF set must be revisited until it acts, and
        ``maint_pipe_defer`` must follow the queue within a cycle. A done
-       pulse must come after every tracker and write-pending entry that was
-       in use when the job's own work ended has been seen free. It also
-       checks the status bits, the recount pulses and ``MAINT_CAP``, resets
-       the engine in a flush, a reclaim walk and a damaged-mark clear, and
-       fails if it caused no deferral, revisit, squash or drain wait
+       pulse must wait until every tracker busy when the job's own work
+       ended has been seen free, and then every write-pending entry in use
+       at that point. It also checks the status bits, the recount pulses
+       and ``MAINT_CAP``, resets the engine in a flush, a reclaim walk and a
+       damaged-mark clear, and fails if it caused no deferral, revisit,
+       squash or drain wait. It is a known failure, because the engine
+       withdraws early revisits it has offered (see the known issues)
    * - ``tb_ram``, ``tb_ram_tiles``
      - The RAM wrappers, their simulation models, backdoor and macro tiling
 
