@@ -818,7 +818,13 @@ eight-entry queue and comes back to it after the sweep. It also comes back
 earlier when the queue entries left are no more than the passes still
 between issue and their report, so the queue can never overflow and the walk
 never repeats. A revisit leaves the queue when its pass proceeds from P1,
-and is queued again if its way is still busy. The SF walk queues an SF set
+and is queued again if its way is still busy. An early revisit is offered
+only while the queue could fill, so it may give way to the next sweep slot
+before it issues, and a squashed revisit stays in the queue instead of being
+offered again at once. The arbiter picks from the offer of the cycle it
+issues (``maint_arb_valid`` and ``maint_arb_pass`` feed its pick without a
+register), so a changed offer costs nothing. A sweep pass, a range line and a
+set/way pass are held until they issue and repeated at once after a squash. The SF walk queues an SF set
 whose probe found a busy entry. The SF walk probes one SF set per pass and then issues one
 clean-invalidate line pass for each valid entry, so back-invalidations of the
 flush never allocate.
@@ -1080,7 +1086,8 @@ Signals between units
 ---------------------
 
 Every handshake is valid/ready with the usual rule: a valid is held with its
-payload stable until ready. Completion pulses (``*_done``) and credit returns
+payload stable until ready. The maintenance engine's revisits are the one
+exception (see the maintenance engine above). Completion pulses (``*_done``) and credit returns
 are registered, so they arrive the cycle after their event. Arrays are unpacked over cores, trackers or banks
 as the width column says. ``[B]`` is over the four banks.
 

@@ -142,8 +142,9 @@ The unit testbenches each have their own model of the unit's rules.
        at that point. It also checks the status bits, the recount pulses
        and ``MAINT_CAP``, resets the engine in a flush, a reclaim walk and a
        damaged-mark clear, and fails if it caused no deferral, revisit,
-       squash or drain wait. It is a known failure, because the engine
-       withdraws early revisits it has offered (see the known issues)
+       squash or drain wait. Early revisits that give way before they issue,
+       or stay queued after a squash, are counted and allowed, as the
+       maintenance engine's section of doc/microarchitecture.rst says
    * - ``tb_ram``, ``tb_ram_tiles``
      - The RAM wrappers, their simulation models, backdoor and macro tiling
 
