@@ -1215,6 +1215,32 @@ testbench obey them, and the slice is specified only for L2s that do.
 8. An L2 sets a line's class to C4 when it receives it with ``c4`` set. It
    never silently drops a line, so every eviction sends a WB message.
 9. An L2 is reset whenever the slice is.
+10. An L2 answers in bounded time. For every operation, the wait for its
+    snoop answers and the wait for its CompAck together take at most 3,300
+    cycles. The first is counted from the SNP transfer to the cycle in which
+    the last flit of the latest answer is presented, and the second from the
+    last DAT flit or the UpgradeGrant to the cycle in which the CompAck is
+    presented. For example, an L2 that holds a snoop answer for 3,000 cycles
+    must send the CompAck of the same ReadUnique within 300 cycles of its
+    data.
+
+The slice relies on rule 10 but does not check it. It has no time-out, so an
+answer or a CompAck that comes later is taken and handled as usual and is not
+counted as an error. Until it arrives, the operation keeps its tracker and
+its line, later operations on that line wait behind it, and the done bit of
+every maintenance job whose drain covers it waits too (see `Writes a job
+waits for`_). Other cores can stall once trackers run out.
+
+Rule 10 is not a latency promise, and the slice guarantees no completion
+time for any request. In every top-level test the testbench fails a tracker
+that heads its line's chain and stays busy for 4,096 cycles
+(``a_head_retires`` in ``nb_trk_props_chk``). That check rests on rule 10,
+because the tests hold an answer for at most 3,300 cycles, and it leaves 796
+cycles for the rest of the operation. This margin holds in the tests but is
+not a bound of the slice. Under full load the other stages of one life can
+take longer (*Formal proofs*, section "Completion bound", prices them at up
+to 1,627 cycles with all 80 trackers busy), so an L2 that uses its full 3,300
+cycles then can trip the check with no fault in the slice.
 
 Coherence state
 ===============
@@ -2126,13 +2152,20 @@ Full flush
 
 A full flush cleans and invalidates the whole slice under traffic.
 
-1. The LLC walk visits every set and every way. A valid dirty line is written
-   to memory. Every valid line is invalidated.
-2. The SF walk then visits every SF set and every way. Each valid entry is
-   back-invalidated (SnpInvalidate to every core in presence), its dirty data
-   goes to memory, and the entry is freed.
-3. Ways and SF sets that belong to an operation in progress are skipped and
-   visited again once the walk has covered the rest of the array.
+1. The LLC walk visits the slots in the order of the reclaim walk: way 0 of
+   every LLC set from set 0 up, then way 1 of every set, and so on to way 15.
+   A valid dirty line is written to memory. Every valid line is invalidated.
+2. The SF walk then visits the SF sets from set 0 up. Each valid entry of a
+   set is back-invalidated (SnpInvalidate to every core in presence), its
+   dirty data goes to memory, and the entry is freed. The order of the
+   entries within one SF set is free.
+3. A way or SF set that belongs to an operation in progress is skipped and
+   deferred as in the reclaim walk. The walk comes back to it after its last
+   slot or SF set, or earlier when its queue of eight deferred slots could
+   fill.
+
+Software can see the order, for example in which lines a read during the
+flush still finds in the LLC.
 
 While the flush runs (from acceptance until ``FLUSH_DONE``), the flush rule of
 `Allocation and bypass`_ applies to all traffic. The walks also clear the
