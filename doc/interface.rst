@@ -2456,24 +2456,27 @@ Error table
      - ``NB_ERR_AXI_WRITE`` + 1. First-error record. IRQ ``AXI_WRITE``.
    * - REQ without a credit
      - Accepted and dropped. No answer, no credit.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - REQ with a reserved ``op``, or atomic with a reserved ``amo_op``
      - RSP ``NB_RSP_ERROR``. Credit returned. No other effect.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - WB with ``cls`` 5 to 7
      - WbAck. No other effect, so dirty data is lost and presence is kept.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - WB or SNPRSP whose ``last`` disagrees with its ``op`` or
        ``has_data``
      - The flit count follows ``op`` or ``has_data`` of the first flit, and
        the message is otherwise handled normally
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address
+       for a SNPRSP). IRQ ``PROTOCOL``.
    * - SNPRSP for a ``trk`` that expects no answer from that core
      - All its flits are dropped
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address).
+       IRQ ``PROTOCOL``.
    * - ACK for a ``trk`` that expects no CompAck from that core
      - Dropped
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address).
+       IRQ ``PROTOCOL``.
    * - Misaligned atomic
      - RSP ``NB_RSP_ERROR``. Credit returned.
      - None
