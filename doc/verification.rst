@@ -929,6 +929,17 @@ Errors
      - A FIXED AW and a FIXED AR taken in one cycle and a second FIXED AR in
        the next. Each gets SLVERR, and ``NB_ERR_IO`` must rise by 3 (design
        review row P1). Point ``cp_io_errors_same_cycle``
+   * - ``top_error_kinds_same_cycle``
+     - Eight pairs of error kinds brought into one cycle. A data single-bit
+       error, an AXI read error and an AXI write error are each paired with
+       an unexpected CompAck and with a FIXED I/O read, and an atomic with a
+       reserved ``amo_op`` and a stale EvictNotice without ``last`` each
+       with a FIXED I/O read. Each pair is swept over the offset between its
+       two stimuli. Every trial checks all ten counters, and the first-error
+       record must hold the event that reached the register block first, or
+       the lower kind of two that reached it in one cycle. That cycle is read
+       from the inputs of ``nb_regs_chk``, because the ports do not show it,
+       and the test fails unless every pair met in one cycle at least once
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so

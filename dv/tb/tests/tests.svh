@@ -44,3 +44,4 @@
 `include "top_ingress_error_same_cycle.svh"
 `include "top_flush_done_pending_write.svh"
 `include "top_range_top_of_space.svh"
+`include "top_error_kinds_same_cycle.svh"
