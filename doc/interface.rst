@@ -1220,9 +1220,9 @@ testbench obey them, and the slice is specified only for L2s that do.
     cycles. The first is counted from the SNP transfer to the cycle in which
     the last flit of the latest answer is presented, and the second from the
     last DAT flit or the UpgradeGrant to the cycle in which the CompAck is
-    presented. For example, an L2 that holds a snoop answer for 3,000 cycles
-    must send the CompAck of the same ReadUnique within 300 cycles of its
-    data.
+    presented. For example, when the owner holds its answer to the snoop of
+    a ReadUnique for 3,000 cycles, the requesting L2 must present its
+    CompAck within 300 cycles of the data.
 
 The slice relies on rule 10 but does not check it. It has no time-out, so an
 answer or a CompAck that comes later is taken and handled as usual and is not
@@ -1231,13 +1231,13 @@ its line, later operations on that line wait behind it, and the done bit of
 every maintenance job whose drain covers it waits too (see `Writes a job
 waits for`_). Other cores can stall once trackers run out.
 
-Rule 10 is not a latency promise, and the slice guarantees no completion
-time for any request. In every top-level test the testbench fails a tracker
-that heads its line's chain and stays busy for 4,096 cycles
-(``a_head_retires`` in ``nb_trk_props_chk``). That check rests on rule 10,
-because the tests hold an answer for at most 3,300 cycles, and it leaves 796
-cycles for the rest of the operation. This margin holds in the tests but is
-not a bound of the slice. Under full load the other stages of one life can
+This specification states no completion time for a request, so rule 10 is
+an assumption and not a latency promise. In every top-level test the
+assertion ``a_head_retires`` of ``nb_trk_props_chk`` fails when a tracker
+stays busy at the head of its line's chain for 4,096 cycles. That check
+rests on rule 10, because the tests hold an answer for at most 3,300 cycles,
+and it leaves 796 cycles for the rest of the operation. This margin holds in
+the tests but is not a bound of the slice. Under full load the other stages of one life can
 take longer (*Formal proofs*, section "Completion bound", prices them at up
 to 1,627 cycles with all 80 trackers busy), so an L2 that uses its full 3,300
 cycles then can trip the check with no fault in the slice.
