@@ -36,10 +36,10 @@ typedef struct {
   int     kind;
 } error_probe_t;
 
-string        kind_pair_problems[$];
+string        kind_pair_problems    [$];
 bit           error_probe_on = 1'b0;
-error_probe_t error_probe_log[$];
-string        error_port_log[$];
+error_probe_t error_probe_log       [$];
+string        error_port_log        [$];
 
 // Port transfers that carry the errors of a trial, for the report
 always @(negedge clk) begin
@@ -48,7 +48,8 @@ always @(negedge clk) begin
       error_port_log.push_back($sformatf("R error %0d", cycle));
     if (mem_slice_bvalid && slice_mem_bready && mem_slice_bresp != 2'b00)
       error_port_log.push_back($sformatf("B error %0d", cycle));
-    if (io_slice_arvalid && slice_io_arready) error_port_log.push_back($sformatf("I/O AR %0d", cycle));
+    if (io_slice_arvalid && slice_io_arready)
+      error_port_log.push_back($sformatf("I/O AR %0d", cycle));
     if (raw_req_taken) error_port_log.push_back($sformatf("raw REQ %0d", cycle));
     if (l2_slice_ack_valid && slice_l2_ack_ready && l2_slice_ack_msg.core == raw_core)
       error_port_log.push_back($sformatf("raw ACK %0d", cycle));
@@ -108,8 +109,15 @@ function automatic void pair_record(input pair_stimulus_t stimulus, output logic
   has_address = stimulus.what != PAIR_PROTOCOL_ACK;
   info = {1'b1, has_address, 26'd0, 4'(kind)};
   if (stimulus.what == PAIR_DATA_CE)
-    info = {1'b1, 1'b1, 10'd0, 10'(llc_set_of(stimulus.address) >> 2),
-            2'(stimulus.address[7:6]), 4'(stimulus.way), 4'(kind)};
+    info = {
+      1'b1,
+      1'b1,
+      10'd0,
+      10'(llc_set_of(stimulus.address) >> 2),
+      2'(stimulus.address[7:6]),
+      4'(stimulus.way),
+      4'(kind)
+    };
   low  = has_address ? {stimulus.address[31:6], 6'd0} : 32'd0;
   high = has_address ? {16'd0, stimulus.address[47:32]} : 32'd0;
 endfunction
@@ -137,8 +145,7 @@ task automatic pair_prepare(input pair_stimulus_e what, input int trial,
       evict_wait(1, stimulus.address);
       wait_quiet();
       stimulus.way = llc_way_of(stimulus.address);
-      tb_check(stimulus.way >= 0, $sformatf("setup: line %h did not allocate",
-                                            stimulus.address));
+      tb_check(stimulus.way >= 0, $sformatf("setup: line %h did not allocate", stimulus.address));
       flip_data_bit(stimulus.address, 17);
     end
     PAIR_AXI_READ: begin
@@ -152,8 +159,7 @@ task automatic pair_prepare(input pair_stimulus_e what, input int trial,
       // An I/O write without the stash hint goes to memory, whose B is held
       // until the trial lets it go
       stimulus.address = pair_line(trial, 2);
-      u_mem.mem_read_line(line_of(stimulus.address), stimulus.before_data,
-                          stimulus.before_poison);
+      u_mem.mem_read_line(line_of(stimulus.address), stimulus.before_data, stimulus.before_poison);
       u_mem.mem_inject_write_error_resp(line_of(stimulus.address), AXI_SLVERR);
       u_mem.mem_hold_b(1'b1);
       payload_fill(payload, 64, 8'(trial), 8'd7);
@@ -177,22 +183,25 @@ task automatic pair_start(input pair_stimulus_t stimulus);
     PAIR_DATA_CE: begin
       l2_load(stimulus.core, stimulus.address, value, poison);
       if (value !== memory_word(stimulus.address) || poison)
-        kind_pair_problem($sformatf("read of %h with a single-bit error returned %h poison %0d",
-                                    stimulus.address, value, poison));
+        kind_pair_problem($sformatf(
+                          "read of %h with a single-bit error returned %h poison %0d",
+                          stimulus.address,
+                          value,
+                          poison
+                          ));
     end
     PAIR_AXI_READ: begin
       l2_load(stimulus.core, stimulus.address, value, poison);
       if (!poison)
-        kind_pair_problem($sformatf("read of %h over a failed memory read returned no poison",
-                                    stimulus.address));
+        kind_pair_problem(
+            $sformatf("read of %h over a failed memory read returned no poison", stimulus.address));
     end
     PAIR_AXI_WRITE: begin
       logic [1:0] resp;
       u_mem.mem_hold_b(1'b0);
       io_finish(stimulus.posted, resp);
       if (resp != 2'b00)
-        kind_pair_problem($sformatf("I/O write of %h answered BRESP %0d", stimulus.address,
-                                    resp));
+        kind_pair_problem($sformatf("I/O write of %h answered BRESP %0d", stimulus.address, resp));
     end
     PAIR_PROTOCOL_ACK: raw_send_ack(nb_trk_t'(KIND_PAIR_ACK_TRK), accepted);
     PAIR_PROTOCOL_ATOMIC: begin
@@ -206,20 +215,20 @@ task automatic pair_start(input pair_stimulus_t stimulus);
       raw_send_req(msg, accepted);
       raw_wait_rsp(msg.txn, accepted, answer);
       if (rsp_log[answer].msg.op != NB_RSP_ERROR)
-        kind_pair_problem($sformatf("atomic with reserved amo_op answered with RSP op %0d",
-                                    rsp_log[answer].msg.op));
+        kind_pair_problem(
+            $sformatf("atomic with reserved amo_op answered with RSP op %0d", rsp_log[answer].msg.op
+            ));
     end
     PAIR_PROTOCOL_NOTICE: begin
       // A stale EvictNotice, of a line the raw core does not hold, whose one
       // flit is not marked last
       nb_wb_msg_t flits[$];
       int ack;
-      flits.push_back(raw_flit(NB_WB_EVICT_NOTICE, stimulus.address, 1'b0, NB_CLASS_C4, '0,
-                               1'b0));
+      flits.push_back(raw_flit(NB_WB_EVICT_NOTICE, stimulus.address, 1'b0, NB_CLASS_C4, '0, 1'b0));
       raw_evict(flits, ack);
       if (rsp_log[ack].msg.op != NB_RSP_WB_ACK)
-        kind_pair_problem($sformatf("EvictNotice without last answered with RSP op %0d",
-                                    rsp_log[ack].msg.op));
+        kind_pair_problem(
+            $sformatf("EvictNotice without last answered with RSP op %0d", rsp_log[ack].msg.op));
     end
     PAIR_IO_FIXED: begin
       logic [7:0] seen[$];
@@ -228,8 +237,9 @@ task automatic pair_start(input pair_stimulus_t stimulus);
       u_io.io_read_post(stimulus.address, 64, 8'd41, 2'b00, ticket);
       u_io.io_read_wait(ticket, stimulus.address, 64, 2'b00, seen, resp, poison);
       if (resp != 2'b10)
-        kind_pair_problem($sformatf("FIXED read of %h answered RRESP %0d, expected SLVERR",
-                                    stimulus.address, resp));
+        kind_pair_problem(
+            $sformatf("FIXED read of %h answered RRESP %0d, expected SLVERR", stimulus.address, resp
+            ));
     end
     default: ;
   endcase
@@ -300,11 +310,18 @@ task automatic kind_pair_trial(input pair_stimulus_e lower, input pair_stimulus_
   for (int index = 0; index < ERROR_COUNTERS; index++) begin
     int expected;
     expected = 0;
-    foreach (stimuli[i]) if (pair_kind(stimuli[i].what) == index) expected += pair_count(stimuli[i].what);
+    foreach (stimuli[i])
+    if (pair_kind(stimuli[i].what) == index) expected += pair_count(stimuli[i].what);
     if (counts_after[index] - counts_before[index] != 32'(expected))
-      kind_pair_problem($sformatf("%s: error counter %h moved by %0d, expected %0d", name,
-                                  error_counter_reg(index),
-                                  counts_after[index] - counts_before[index], expected));
+      kind_pair_problem($sformatf(
+                        "%s: error counter %h moved by %0d, expected %0d",
+                        name,
+                        error_counter_reg(
+                            index
+                        ),
+                        counts_after[index] - counts_before[index],
+                        expected
+                        ));
   end
 
   // What the register block took, and in which cycle
@@ -314,10 +331,13 @@ task automatic kind_pair_trial(input pair_stimulus_e lower, input pair_stimulus_
   foreach (error_probe_log[i]) begin
     if (first_cycle < 0 || error_probe_log[i].cycle < first_cycle)
       first_cycle = error_probe_log[i].cycle;
-    if (error_probe_log[i].kind != pair_kind(lower) &&
-        error_probe_log[i].kind != pair_kind(higher))
-      kind_pair_problem($sformatf("%s: an error of kind %0d from source %0d", name,
-                                  error_probe_log[i].kind, error_probe_log[i].source));
+    if (error_probe_log[i].kind != pair_kind(lower) && error_probe_log[i].kind != pair_kind(higher))
+      kind_pair_problem($sformatf(
+                        "%s: an error of kind %0d from source %0d",
+                        name,
+                        error_probe_log[i].kind,
+                        error_probe_log[i].source
+                        ));
   end
   if (first_cycle < 0) begin
     kind_pair_problem($sformatf("%s: the register block saw no error event", name));
@@ -326,8 +346,7 @@ task automatic kind_pair_trial(input pair_stimulus_e lower, input pair_stimulus_
   first_has = '{1'b0, 1'b0};
   foreach (error_probe_log[i]) begin
     if (error_probe_log[i].cycle != first_cycle) continue;
-    sources = $sformatf("%s %0d:%0d", sources, error_probe_log[i].source,
-                        error_probe_log[i].kind);
+    sources = $sformatf("%s %0d:%0d", sources, error_probe_log[i].source, error_probe_log[i].kind);
     if (error_probe_log[i].kind == pair_kind(lower)) first_has[0] = 1'b1;
     if (error_probe_log[i].kind == pair_kind(higher)) first_has[1] = 1'b1;
   end
@@ -346,8 +365,16 @@ task automatic kind_pair_trial(input pair_stimulus_e lower, input pair_stimulus_
   if (info != want_info || low != want_low || high != want_high)
     kind_pair_problem($sformatf(
                       "%s: first-error record INFO %h ADDR_HI %h ADDR_LO %h, expected %h %h %h (%s first%s)",
-                      name, info, high, low, want_info, want_high, want_low,
-                      stimuli[recorded].what.name(), met ? ", both in one cycle" : ""));
+                      name,
+                      info,
+                      high,
+                      low,
+                      want_info,
+                      want_high,
+                      want_low,
+                      stimuli[recorded].what.name(),
+                      met ? ", both in one cycle" : ""
+                      ));
 endtask
 
 // Sweeps one pair over every offset of its range
@@ -366,12 +393,17 @@ task automatic kind_pair_sweep(input pair_stimulus_e lower, input pair_stimulus_
                sources);
     end
   end
-  $display("kind pair %s (kind %0d) and %s (kind %0d): %0d trials, %0d in one cycle",
-           lower.name(), pair_kind(lower), higher.name(), pair_kind(higher),
-           last_offset - first_offset + 1, met_count);
+  $display("kind pair %s (kind %0d) and %s (kind %0d): %0d trials, %0d in one cycle", lower.name(),
+           pair_kind(lower), higher.name(), pair_kind(higher), last_offset - first_offset + 1,
+           met_count);
   if (met_count == 0)
-    kind_pair_problem($sformatf("window not reached: %s and %s never met in one cycle over offsets %0d to %0d",
-                                lower.name(), higher.name(), first_offset, last_offset));
+    kind_pair_problem($sformatf(
+                      "window not reached: %s and %s never met in one cycle over offsets %0d to %0d",
+                      lower.name(),
+                      higher.name(),
+                      first_offset,
+                      last_offset
+                      ));
 endtask
 
 task automatic top_error_kinds_same_cycle();
@@ -392,12 +424,28 @@ task automatic top_error_kinds_same_cycle();
   // Pairs with the lower kind first. The atomic with a reserved amo_op is
   // the one pair whose lower kind is reported on a later source line than
   // its higher kind.
-  lowers        = '{PAIR_DATA_CE, PAIR_DATA_CE, PAIR_AXI_READ, PAIR_AXI_READ, PAIR_AXI_WRITE,
-                    PAIR_AXI_WRITE, PAIR_PROTOCOL_ATOMIC, PAIR_PROTOCOL_NOTICE};
-  highers       = '{PAIR_PROTOCOL_ACK, PAIR_IO_FIXED, PAIR_PROTOCOL_ACK, PAIR_IO_FIXED,
-                    PAIR_PROTOCOL_ACK, PAIR_IO_FIXED, PAIR_IO_FIXED, PAIR_IO_FIXED};
+  lowers = '{
+      PAIR_DATA_CE,
+      PAIR_DATA_CE,
+      PAIR_AXI_READ,
+      PAIR_AXI_READ,
+      PAIR_AXI_WRITE,
+      PAIR_AXI_WRITE,
+      PAIR_PROTOCOL_ATOMIC,
+      PAIR_PROTOCOL_NOTICE
+  };
+  highers = '{
+      PAIR_PROTOCOL_ACK,
+      PAIR_IO_FIXED,
+      PAIR_PROTOCOL_ACK,
+      PAIR_IO_FIXED,
+      PAIR_PROTOCOL_ACK,
+      PAIR_IO_FIXED,
+      PAIR_IO_FIXED,
+      PAIR_IO_FIXED
+  };
   first_offsets = '{-6, -6, 10, 10, -8, -8, -6, -8};
-  last_offsets  = '{24, 24, 50, 50, 12, 12, 20, 16};
+  last_offsets = '{24, 24, 50, 50, 12, 12, 20, 16};
 
   trial = 0;
   pairs_met = 0;
@@ -411,8 +459,8 @@ task automatic top_error_kinds_same_cycle();
            lowers.size(), trial, kind_pair_problems.size());
   if (kind_pair_problems.size() != 0) begin
     final_flush_compare();
-    tb_fail($sformatf("%0d problems, the first: %s", kind_pair_problems.size(),
-                      kind_pair_problems[0]));
+    tb_fail($sformatf(
+            "%0d problems, the first: %s", kind_pair_problems.size(), kind_pair_problems[0]));
   end
 endtask
 
