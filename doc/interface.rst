@@ -1215,6 +1215,32 @@ testbench obey them, and the slice is specified only for L2s that do.
 8. An L2 sets a line's class to C4 when it receives it with ``c4`` set. It
    never silently drops a line, so every eviction sends a WB message.
 9. An L2 is reset whenever the slice is.
+10. An L2 answers in bounded time. For every operation, the wait for its
+    snoop answers and the wait for its CompAck together take at most 3,300
+    cycles. The first is counted from the SNP transfer to the cycle in which
+    the last flit of the latest answer is presented, and the second from the
+    last DAT flit or the UpgradeGrant to the cycle in which the CompAck is
+    presented. For example, when the owner holds its answer to the snoop of
+    a ReadUnique for 3,000 cycles, the requesting L2 must present its
+    CompAck within 300 cycles of the data.
+
+The slice relies on rule 10 but does not check it. It has no time-out, so an
+answer or a CompAck that comes later is taken and handled as usual and is not
+counted as an error. Until it arrives, the operation keeps its tracker and
+its line, later operations on that line wait behind it, and the done bit of
+every maintenance job whose drain covers it waits too (see `Writes a job
+waits for`_). Other cores can stall once trackers run out.
+
+This specification states no completion time for a request, so rule 10 is
+an assumption and not a latency promise. In every top-level test the
+assertion ``a_head_retires`` of ``nb_trk_props_chk`` fails when a tracker
+stays busy at the head of its line's chain for 4,096 cycles. That check
+rests on rule 10, because the tests hold an answer for at most 3,300 cycles,
+and it leaves 796 cycles for the rest of the operation. This margin holds in
+the tests but is not a bound of the slice. Under full load the other stages of one life can
+take longer (*Formal proofs*, section "Completion bound", prices them at up
+to 1,627 cycles with all 80 trackers busy), so an L2 that uses its full 3,300
+cycles then can trip the check with no fault in the slice.
 
 Coherence state
 ===============
@@ -2126,13 +2152,20 @@ Full flush
 
 A full flush cleans and invalidates the whole slice under traffic.
 
-1. The LLC walk visits every set and every way. A valid dirty line is written
-   to memory. Every valid line is invalidated.
-2. The SF walk then visits every SF set and every way. Each valid entry is
-   back-invalidated (SnpInvalidate to every core in presence), its dirty data
-   goes to memory, and the entry is freed.
-3. Ways and SF sets that belong to an operation in progress are skipped and
-   visited again once the walk has covered the rest of the array.
+1. The LLC walk visits the slots in the order of the reclaim walk: way 0 of
+   every LLC set from set 0 up, then way 1 of every set, and so on to way 15.
+   A valid dirty line is written to memory. Every valid line is invalidated.
+2. The SF walk then visits the SF sets from set 0 up. Each valid entry of a
+   set is back-invalidated (SnpInvalidate to every core in presence), its
+   dirty data goes to memory, and the entry is freed. The order of the
+   entries within one SF set is free.
+3. A way or SF set that belongs to an operation in progress is skipped and
+   deferred as in the reclaim walk. The walk comes back to it after its last
+   slot or SF set, or earlier when its queue of eight deferred slots could
+   fill.
+
+Software can see the order, for example in which lines a read during the
+flush still finds in the LLC.
 
 While the flush runs (from acceptance until ``FLUSH_DONE``), the flush rule of
 `Allocation and bypass`_ applies to all traffic. The walks also clear the
@@ -2423,24 +2456,27 @@ Error table
      - ``NB_ERR_AXI_WRITE`` + 1. First-error record. IRQ ``AXI_WRITE``.
    * - REQ without a credit
      - Accepted and dropped. No answer, no credit.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - REQ with a reserved ``op``, or atomic with a reserved ``amo_op``
      - RSP ``NB_RSP_ERROR``. Credit returned. No other effect.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - WB with ``cls`` 5 to 7
      - WbAck. No other effect, so dirty data is lost and presence is kept.
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record. IRQ ``PROTOCOL``.
    * - WB or SNPRSP whose ``last`` disagrees with its ``op`` or
        ``has_data``
      - The flit count follows ``op`` or ``has_data`` of the first flit, and
        the message is otherwise handled normally
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address
+       for a SNPRSP). IRQ ``PROTOCOL``.
    * - SNPRSP for a ``trk`` that expects no answer from that core
      - All its flits are dropped
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address).
+       IRQ ``PROTOCOL``.
    * - ACK for a ``trk`` that expects no CompAck from that core
      - Dropped
-     - ``NB_ERR_PROTOCOL`` + 1. IRQ ``PROTOCOL``.
+     - ``NB_ERR_PROTOCOL`` + 1. First-error record (no address).
+       IRQ ``PROTOCOL``.
    * - Misaligned atomic
      - RSP ``NB_RSP_ERROR``. Credit returned.
      - None
