@@ -2494,7 +2494,13 @@ another FIXED AR taken in the next, add 3 to ``NB_ERR_IO``.
 The first-error record captures the first error of any kind after reset or
 after ``NB_ERR_CTRL.CLEAR_FIRST``. When two errors happen in one cycle, the
 one with the lower kind code is recorded. Of two errors of one kind in one
-cycle, either may be recorded. A corrupted damaged-mark copy is outvoted and
+cycle, either may be recorded. An error happens in the cycle in which the
+register block takes it, which is a few cycles after the transfer or array
+read that shows it, and not the same number of cycles for every source (in
+an idle slice, 1 cycle after a FIXED AR, 2 after an unexpected CompAck, 3
+after an R or B error beat and 6 after a REQ with a reserved ``amo_op``). So
+of two errors whose transfers are fewer than eight cycles apart, software
+must expect either one in the record. A corrupted damaged-mark copy is outvoted and
 is not an error.
 
 Registers
