@@ -44,3 +44,8 @@
 `include "top_ingress_error_same_cycle.svh"
 `include "top_flush_done_pending_write.svh"
 `include "top_range_top_of_space.svh"
+`include "top_maint_status.svh"
+`include "top_maint_range_rules.svh"
+`include "top_maint_engine_order.svh"
+`include "top_maint_cap.svh"
+`include "top_maint_flush_marks.svh"
