@@ -49,3 +49,4 @@
 `include "top_maint_engine_order.svh"
 `include "top_maint_cap.svh"
 `include "top_maint_flush_marks.svh"
+`include "top_maint_flush_order.svh"
