@@ -1,5 +1,6 @@
 // Range clean and clean-invalidate per line state, a range whose end is below
-// its start, and a set/way clean-invalidate of a way that an L2 also holds
+// its start, the drain of a command with no line operation, and a set/way
+// clean-invalidate of a way that an L2 also holds
 
 `include "feature_helpers.svh"
 
@@ -153,8 +154,73 @@ task automatic range_rules_states();
   range_rules_expect_holder(7, lines[3], NB_MESI_I, "clean-invalidate");
 endtask
 
-// A range whose end is below its start touches no line, and its done bit
-// still waits for the writes that earlier answered WriteBacks left queued
+// Dirty WriteBacks of partition 9, which may not allocate, go to memory.
+// Each has its WbAck when this returns, and with WRITE_CAP at 1 and every B
+// 400 cycles after its AW their writes still queue at the memory port.
+task automatic range_rules_queue_bypass(input int tag, output bit in_bypass[nb_line_addr_t],
+                                        output nb_addr_t bypass[RangeRulesDrainLines],
+                                        output logic [63:0] values[RangeRulesDrainLines],
+                                        output longint setup);
+  in_bypass.delete();
+  for (int k = 0; k < RangeRulesDrainLines; k++) begin
+    bypass[k] = llc_line(100 + k, tag, RangeRulesRegion);
+    values[k] = store_value(12, tag, bypass[k]);
+    in_bypass[line_of(bypass[k])] = 1'b1;
+    l2_store(12, bypass[k], values[k]);
+  end
+  wait_quiet();
+  reg_write(NB_IRQ_STATUS, 32'(1) << IRQ_MAINT_DONE);
+  setup = cycle;
+  for (int k = 0; k < RangeRulesDrainLines; k++) begin
+    fork
+      automatic int index = k;
+      evict_wait(12, bypass[index]);
+    join_none
+  end
+  wait fork;
+endtask
+
+// The command just accepted must raise MAINT_DONE only after the B of every
+// bypassed write
+task automatic range_rules_drain_check(input string what, input longint setup,
+                                       input longint accepted, input bit in_bypass[nb_line_addr_t],
+                                       input nb_addr_t bypass[RangeRulesDrainLines],
+                                       input logic [63:0] values[RangeRulesDrainLines]);
+  logic [31:0] status;
+  longint done_cycle;
+  longint unused_first;
+  int issued;
+  int answered;
+  int queued;
+
+  range_write_census(in_bypass, setup, accepted, issued, answered, unused_first);
+  queued = RangeRulesDrainLines - answered;
+  range_rules_count.drain_queued += queued;
+  reg_read(NB_STATUS, status);
+  tb_check(!status[STATUS_MAINT_REJECTED] &&
+           (status[STATUS_MAINT_BUSY] ^ status[STATUS_MAINT_DONE]), $sformatf(
+           "%s: NB_STATUS %h after the command", what, status));
+  while (!slice_irq) begin
+    @(posedge clk);
+    if (cycle - accepted > 20000) tb_fail($sformatf("%s: no MAINT_DONE interrupt", what));
+  end
+  done_cycle = cycle;
+  range_write_census(in_bypass, setup, done_cycle, issued, answered, unused_first);
+  $display("%s: %0d bypassed writes without B at the command, %0d of %0d answered at MAINT_DONE after %0d cycles",
+           what, queued, answered, RangeRulesDrainLines, done_cycle - accepted);
+  tb_check(queued > 0, $sformatf(
+           "window not reached: %s met no bypassed write waiting for its B", what));
+  tb_check(answered == RangeRulesDrainLines, $sformatf(
+           "%s: MAINT_DONE with %0d of %0d earlier WriteBack writes answered by B", what, answered,
+           RangeRulesDrainLines));
+  foreach (bypass[k])
+  tb_check(memory_word(bypass[k]) == values[k], $sformatf(
+           "%s: memory lacks the bypassed line %h at MAINT_DONE", what, bypass[k]));
+endtask
+
+// A range whose end is below its start touches no line, and a set/way
+// command on an invalid way touches nothing. The done bit of each still
+// waits for the writes that earlier answered WriteBacks left queued.
 task automatic range_rules_reversed();
   localparam logic [NB_APB_ADDR_W-1:0] MemCaps = 12'h300;
   localparam int BypassPart = 9;
@@ -163,16 +229,11 @@ task automatic range_rules_reversed();
   nb_addr_t bypass[RangeRulesDrainLines];
   logic [63:0] bypass_values[RangeRulesDrainLines];
   bit in_bypass[nb_line_addr_t];
-  logic [31:0] status;
   logic [63:0] value;
   logic poison;
   nb_llc_entry_t entry;
   longint setup;
   longint accepted;
-  longint done_cycle;
-  longint unused_first;
-  int issued;
-  int answered;
   int way;
 
   // Lines 0 and 1 dirty in the LLC, line 2 in M at core 9, line 3 shared
@@ -187,63 +248,27 @@ task automatic range_rules_reversed();
   values[3] = memory_word(lines[3]);
   load_expect(10, lines[3], values[3], "sharer of the reversed range");
   load_expect(11, lines[3], values[3], "second sharer of the reversed range");
+  wait_quiet();
+  tb_check(llc_entry_of(lines[0], entry, way) && entry.dirty && llc_entry_of(lines[1], entry, way) &&
+           entry.dirty, "setup: lines 0 and 1 are not dirty in the LLC");
 
   // Partition 9 may not allocate, so core 12's dirty WriteBacks go to memory
   set_partition(BypassPart, 16'h0000, 16'hFFFF);
   wait_reclaim();
   u_l2.l2_set_partition(12, nb_part_t'(BypassPart));
-  for (int k = 0; k < RangeRulesDrainLines; k++) begin
-    bypass[k] = llc_line(100 + k, 3, RangeRulesRegion);
-    bypass_values[k] = store_value(12, 1, bypass[k]);
-    in_bypass[line_of(bypass[k])] = 1'b1;
-    l2_store(12, bypass[k], bypass_values[k]);
-  end
-  wait_quiet();
-  tb_check(llc_entry_of(lines[0], entry, way) && entry.dirty && llc_entry_of(lines[1], entry, way) &&
-           entry.dirty, "setup: lines 0 and 1 are not dirty in the LLC");
-
-  // One memory write at a time, each B 400 cycles after its AW
   reg_write(MemCaps, 32'h0000_0130);
   u_mem.mem_set_write_latency(400, 400);
   reg_write(NB_IRQ_ENABLE, 32'(1) << IRQ_MAINT_DONE);
-  reg_write(NB_IRQ_STATUS, 32'(1) << IRQ_MAINT_DONE);
-  setup = cycle;
-  for (int k = 0; k < RangeRulesDrainLines; k++) begin
-    fork
-      automatic int index = k;
-      evict_wait(12, bypass[index]);
-    join_none
-  end
-  wait fork;
 
   // Start at line 3, end at line 0
+  range_rules_queue_bypass(3, in_bypass, bypass, bypass_values, setup);
   reg_write(NB_MAINT_START_LO_REG, lines[3][31:0]);
   reg_write(NB_MAINT_START_HI_REG, {16'd0, lines[3][47:32]});
   reg_write(NB_MAINT_END_LO_REG, lines[0][31:0]);
   reg_write(NB_MAINT_END_HI_REG, {16'd0, lines[0][47:32]});
   reg_write(NB_MAINT_CMD, 32'(MAINT_RANGE_CLEAN_INVALIDATE));
   accepted = cycle;
-  range_write_census(in_bypass, setup, accepted, issued, answered, unused_first);
-  range_rules_count.drain_queued = RangeRulesDrainLines - answered;
-  reg_read(NB_STATUS, status);
-  tb_check(!status[STATUS_MAINT_REJECTED] &&
-           (status[STATUS_MAINT_BUSY] ^ status[STATUS_MAINT_DONE]), $sformatf(
-           "reversed range: NB_STATUS %h after the command", status));
-
-  while (!slice_irq) begin
-    @(posedge clk);
-    if (cycle - accepted > 20000) tb_fail("reversed range: no MAINT_DONE interrupt");
-  end
-  done_cycle = cycle;
-  range_write_census(in_bypass, setup, done_cycle, issued, answered, unused_first);
-  $display("reversed range: %0d bypassed writes without B at the command, %0d of %0d answered at MAINT_DONE after %0d cycles",
-           range_rules_count.drain_queued, answered, RangeRulesDrainLines, done_cycle - accepted);
-  tb_check(answered == RangeRulesDrainLines, $sformatf(
-           "reversed range: MAINT_DONE with %0d of %0d earlier WriteBack writes answered by B",
-           answered, RangeRulesDrainLines));
-  foreach (bypass[k])
-  tb_check(memory_word(bypass[k]) == bypass_values[k], $sformatf(
-           "reversed range: memory lacks the bypassed line %h at MAINT_DONE", bypass[k]));
+  range_rules_drain_check("reversed range", setup, accepted, in_bypass, bypass, bypass_values);
 
   // No line operation
   for (int k = 0; k < 4; k++) begin
@@ -255,6 +280,15 @@ task automatic range_rules_reversed();
   range_rules_expect_holder(9, lines[2], NB_MESI_M, "reversed range");
   range_rules_expect_holder(10, lines[3], NB_MESI_S, "reversed range");
   range_rules_expect_holder(11, lines[3], NB_MESI_S, "reversed range");
+
+  // Set/way clean-invalidate of an invalid way
+  tb_check(!llc_entry_at(111, 5).valid, "setup: way 5 of set 111 is valid");
+  range_rules_queue_bypass(4, in_bypass, bypass, bypass_values, setup);
+  reg_write(NB_MAINT_SETWAY, (32'd5 << 16) | 32'd111);
+  reg_write(NB_MAINT_CMD, 32'(MAINT_SETWAY_CLEAN_INVALIDATE));
+  accepted = cycle;
+  range_rules_drain_check("set/way of an invalid way", setup, accepted, in_bypass, bypass,
+                          bypass_values);
 
   reg_write(MemCaps, 32'h0000_3030);
   u_mem.mem_set_write_latency(8, 8);
@@ -304,14 +338,12 @@ task automatic top_maint_range_rules();
   range_rules_reversed();
   range_rules_setway_holder();
 
-  $display("range rules: %0d snoops and %0d memory writes checked, %0d bypassed writes queued at the reversed range",
+  $display("range rules: %0d snoops and %0d memory writes checked, %0d bypassed writes queued at the commands without line operations",
            range_rules_count.snoops_checked, range_rules_count.writes_checked,
            range_rules_count.drain_queued);
   tb_check(range_rules_count.snoops_checked == 6, $sformatf(
            "%0d snoops seen, expected two SnpShared and four SnpInvalidate",
            range_rules_count.snoops_checked));
-  tb_check(range_rules_count.drain_queued > 0,
-           "window not reached: no bypassed write waited for its B when the reversed range started");
 endtask
 
 `NB_TOP_TEST(top_maint_range_rules)

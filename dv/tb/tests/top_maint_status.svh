@@ -241,8 +241,13 @@ task automatic top_maint_status();
   wait_status(STATUS_MAINT_DONE, 5000, "range clean after the flush");
   maint_status_expect(32'h0000_0006, 32'h0000_0004, "after the range clean that followed a flush");
 
+  maint_status_reject(32'd0, "opcode 0 before the second flush");
   reg_write(NB_MAINT_CMD, 32'(MAINT_FULL_FLUSH));
-  maint_status_expect(32'h0000_0086, 32'h0000_0002, "right after a second full flush");
+  reg_read(NB_STATUS, status);
+  $display("second full flush accepted: NB_STATUS %h", status);
+  tb_check((status & 32'h0000_0086) == 32'h0000_0002, $sformatf(
+           "right after a second full flush: NB_STATUS %h, expected FLUSH_BUSY alone of the flush bits and MAINT_REJECTED clear",
+           status));
   maint_status_reject(32'(MAINT_FULL_FLUSH), "full flush while a flush runs");
   maint_status_reject(32'(MAINT_RANGE_CLEAN), "range clean while a flush runs");
   maint_status_reject(32'(MAINT_SETWAY_CLEAN_INVALIDATE), "set/way clean-invalidate while a flush runs");
