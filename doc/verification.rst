@@ -848,6 +848,44 @@ Maintenance, flush and registers
        counter is probed). After the clear, ``NB_DAMAGE_STATUS`` must read
        ``LLC_MARKED``, ``NB_DAMAGE_COUNT`` must read one LLC row, the mark
        must be in the array, and a miss in the set must be poisoned
+   * - ``top_maint_status``
+     - A range clean written during the initialization walk is accepted
+       and done only after the walk. Opcodes 0, 6 and 7, set indexes 256
+       and 2047, and five commands written while a range clean waits 2000
+       cycles for its snoop answer are rejected, and so are three written
+       during a full flush. Each rejection may change only
+       ``MAINT_REJECTED``, which stays set until the next accepted command.
+       Acceptance clears ``MAINT_DONE``, ``FLUSH_DONE`` survives a range
+       command and clears when a flush is accepted, and ``slice_irq``
+       follows the enable and the W1C strobes
+   * - ``top_maint_range_rules``
+     - Range clean and clean-invalidate of four lines in four states (owner
+       in M over a clean LLC copy, dirty LLC copy alone, two sharers, owner
+       in E), checked snoop by snoop and write by write against the
+       maintenance table of the interface specification. A range whose end
+       is below its start and a set/way command on an invalid way touch no
+       line, but their ``MAINT_DONE`` waits for the B of four bypassed
+       WriteBacks queued behind ``WRITE_CAP`` = 1. A set/way
+       clean-invalidate leaves the SF entry and the L2 copy of its line
+       alone
+   * - ``top_maint_engine_order``
+     - A narrowing mask write while a range clean waits for a held snoop
+       answer reclaims nothing until the command is done, and a range clean
+       accepted behind a reclaim walk reads ``MAINT_BUSY`` at once but
+       snoops only when the walk ends
+   * - ``top_maint_cap``
+     - A range clean-invalidate of twelve lines in M, whose owners hold
+       their answers 400 cycles, at ``MAINT_CAP`` 4 (never written), 2 and
+       1. The snoops waiting for an answer at once must reach the cap and
+       never pass it
+   * - ``top_maint_flush_marks``
+     - A full flush clears an LLC and an SF damaged mark in the arrays, so
+       misses in both sets are clean again, and leaves
+       ``NB_DAMAGE_STATUS`` and ``NB_DAMAGE_COUNT`` as they were
+   * - ``top_maint_flush_order``
+     - The first and last LLC sets full of dirty lines and four lines in M
+       with entries in the first and last SF sets. Every flush snoop must
+       come after the LLC walk has invalidated every way of both sets
 
 Every test also ends with a full flush (see `Testbench`_).
 
