@@ -2097,9 +2097,14 @@ Software starts one maintenance command at a time by writing
 ``NB_MAINT_CMD``. Range commands use ``NB_MAINT_START_*`` and
 ``NB_MAINT_END_*`` (line addresses, both inclusive). Set/way commands use
 ``NB_MAINT_SETWAY``. A command written while ``NB_STATUS.MAINT_BUSY`` or
-``NB_STATUS.FLUSH_BUSY`` is set, or with a reserved opcode, or with a set
-index not below ``LLC_SETS``, is rejected. It then only sets
-``NB_STATUS.MAINT_REJECTED``, which stays set until the next accepted command.
+``NB_STATUS.FLUSH_BUSY`` is set, or with a reserved opcode, or a set/way
+command with a set index not below ``LLC_SETS``, is rejected. It then only
+sets ``NB_STATUS.MAINT_REJECTED``, which stays set until the next accepted
+command. An accepted command of any kind, a full flush included, clears
+``MAINT_REJECTED`` and ``MAINT_DONE``. Range commands and the full flush do
+not read ``NB_MAINT_SETWAY``. A command takes its operands when it is
+accepted, so writes to ``NB_MAINT_START_*``, ``NB_MAINT_END_*`` and
+``NB_MAINT_SETWAY`` while it runs apply to the next command.
 A range whose end is below its start has no line operation and ends with
 its drain alone (see `Writes a job waits for`_).
 
