@@ -106,6 +106,9 @@ module nb_regs_chk
                    irq_set[IrqReclaimDone] |=> reclaim_done_q && !maint_reg_reclaim_busy)
   else $error("%m: reclaim interrupt without RECLAIM_DONE, or with a walk pending");
 
+  assert property (@(posedge clk) disable iff (!rst_n) !(reclaim_done_q && maint_reg_reclaim_busy))
+  else $error("%m: RECLAIM_DONE reads 1 beside RECLAIM_BUSY");
+
 endmodule
 
 bind nb_regs nb_regs_chk #(
