@@ -1857,6 +1857,14 @@ set when a walk finishes with nothing pending and every memory write it caused
 has its B response. From then on every line of the reclaimed partitions lies
 inside its mask, and the occupancy is at or below its limit.
 
+A narrowing write can meet the end of a walk. When its APB access completes at
+the clock edge at which the walk would set the interrupt status bit, or
+earlier, the write is pending for that walk. The bit is not set, and the next
+walk follows. When the access completes at a later edge, the walk has already
+set the bit and ``RECLAIM_DONE``. The write then clears ``RECLAIM_DONE`` and
+starts a new walk, and the interrupt status bit stays set until software
+clears it. ``RECLAIM_DONE`` never reads 1 together with ``RECLAIM_BUSY``.
+
 Atomics
 =======
 
