@@ -530,15 +530,20 @@ failing test stays in ``make test`` and is listed in
      - Minor
      - A reclaim request in the cycle of the done pulse holds it back and
        starts the next walk, so only the last walk raises ``RECLAIM_DONE``
-       and its interrupt. ``nb_maint_chk`` and ``nb_regs_chk`` assert that
-       the pulse and the interrupt leave no walk pending.
-     - ``top_reclaim_done_pending`` fails before the fix. A mask write that
-       completes in the last cycle of the walk raises the interrupt in the
-       next cycle. With the fix it still fails: a write that completes in
-       the walk's last cycle raises the interrupt 6 cycles later, before the
-       walk it asked for has run, so the request reaches the engine after
-       its done pulse. Not fixed in full, listed in
-       ``dv/tests/cases/known_issues.txt``.
+       and its interrupt. A request in any earlier cycle of the walk is
+       already in the engine's pending mask at the pulse. ``nb_maint_chk``
+       and ``nb_regs_chk`` assert that the pulse and the interrupt leave no
+       walk pending, and ``nb_regs_chk`` that ``RECLAIM_DONE`` never reads 1
+       beside ``RECLAIM_BUSY``.
+     - ``top_reclaim_done_pending`` moves the completion of a second
+       narrowing write from two cycles before the walk's done pulse to two
+       cycles after it. Before the fix, a mask write that completed in the
+       cycle of the pulse raised the interrupt in the next cycle. With the
+       fix, seeds 1 to 3 pass. A write up to the cycle of the pulse gets its
+       interrupt one walk later, and a write one or two cycles after it
+       finds the interrupt and ``RECLAIM_DONE`` of the ended walk, clears
+       ``RECLAIM_DONE`` and starts a new walk. Its earlier failure was a
+       testbench fault (see below).
 
 Testbench faults
 ================
@@ -569,3 +574,16 @@ reason for the fix, because they changed the state of tests in the table.
        same lines at the ports carried no poison. The scoreboard now encodes
        with its own function, which builds the columns on every call, and both
        tests pass.
+   * - ``top_reclaim_done_pending`` failed for a write that completed one
+       cycle after the walk's done pulse, with the interrupt 6 cycles after
+       the write
+     - The walk had ended before the write, so its interrupt was right, and
+       the write cleared ``RECLAIM_DONE`` and started a new walk. The test
+       then cleared the interrupt and watched at once for the new walk's.
+       A process woken by the edge that completes the clear still reads the
+       old ``slice_irq``, so it took the old interrupt for the end of the new
+       walk. The test now watches from the next edge and checks that the
+       interrupt is low there. It then reached its end-of-test SF inclusion
+       check for the first time and failed it with no holder looked at,
+       because no L2 model sends in it, so its line in ``top_tests.txt`` now
+       carries ``+sf_inclusion_empty``.

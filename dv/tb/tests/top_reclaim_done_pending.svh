@@ -120,7 +120,14 @@ task automatic top_reclaim_done_pending();
       tb_check(status_after[STATUS_RECLAIM_BUSY] && !status_after[STATUS_RECLAIM_DONE], $sformatf(
                "delta %0d: NB_STATUS %h after a narrowing write, expected RECLAIM_BUSY alone",
                delta, status_after));
+      // The clear lands at the edge that completes its write, but a process
+      // woken by that edge still reads the old slice_irq. We watch for the
+      // second walk from the next edge, so the old interrupt is not taken
+      // for its end.
       reg_write(NB_IRQ_STATUS, 32'(1) << IRQ_RECLAIM_DONE);
+      @(posedge clk);
+      tb_check(!slice_irq, $sformatf("delta %0d: the reclaim interrupt stayed high after its clear",
+                                     delta));
       reclaim_irq_wait(400000, raised);
       tb_check(raised > 0, $sformatf("delta %0d: no reclaim interrupt after the second walk",
                                      delta));
