@@ -538,7 +538,9 @@ failing test stays in ``make test`` and is listed in
      - ``top_reclaim_done_pending`` moves the completion of a second
        narrowing write from two cycles before the walk's done pulse to two
        cycles after it. Before the fix, a mask write that completed in the
-       cycle of the pulse raised the interrupt in the next cycle. With the
+       cycle of the pulse raised the interrupt in the next cycle. The test
+       still fails so, seed 1, on a copy of the RTL without the hold-back,
+       and ``nb_maint_chk`` fires in that cycle. With the
        fix, seeds 1 to 3 pass. A write up to the cycle of the pulse gets its
        interrupt one walk later, and a write one or two cycles after it
        finds the interrupt and ``RECLAIM_DONE`` of the ended walk, clears
