@@ -144,5 +144,7 @@ bind nb_maint nb_maint_chk #(
   .SfSetW(SfSetW),
   .SlotW (SlotW)
 ) u_chk (
-  .*
+  .*,
+  .job_q (3'(job_q)),
+  .step_q(3'(step_q))
 );
