@@ -15,10 +15,12 @@ The top-level build of make test serves as the tb_top baseline when its
 flags and the hashes of its sources match this tree, and its objects are
 taken for every generated file a mutant leaves unchanged. Its flags include
 the coverage counters, so every build here carries them too, and a run
-writes its coverage data to /dev/null.
+writes its coverage data to /dev/null. With --wait-test-build the run
+starts beside make test: the unit rows go at once, and the tb_top rows wait
+for the top-level build of that make test.
 
     dv/mutants/run.py [--jobs N] [--top-jobs N] [--only M01,M02] [--units data_array,ram,top] [--record]
-                      [--test-build build/test/top]
+                      [--test-build build/test/top] [--wait-test-build]
 """
 
 import argparse
@@ -73,6 +75,8 @@ PROOF_TIMEOUT = 900
 TOP_BUILD_MEMORY_GB = 5
 TOP_BUILD_DISK_GB = 4
 EXTRA_SLOT_SPACING = 120
+COMPILE_JOBS_WIDE = 8
+COMPILE_FILES_PER_JOB = 20
 
 
 def read_table():
@@ -358,12 +362,12 @@ class BuildKilled(Exception):
     """A build command ended on a signal, which says nothing about the mutant."""
 
 
-def call(command, cwd, log, deadline):
+def call(command, cwd, log, deadline, niced=True):
     """Run one build command in its own process group; returns True, False or None on time-out."""
     # The process group lets a time-out stop the compilers that make started
     with open(log, "a", encoding="utf-8") as handle:
-        process = subprocess.Popen(["nice", *command], cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+        process = subprocess.Popen(["nice", *command] if niced else command, cwd=cwd, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
         try:
             status = process.wait(timeout=max(1, deadline - time.time()))
         except subprocess.TimeoutExpired:
@@ -427,10 +431,48 @@ def build(src, top, base_obj=None):
     return "build-killed", detail
 
 
+def wait_for_test_build(folder, since):
+    """Wait until a make test started beside this run has finished its
+    top-level build, or failed it.
+
+    dv/run_tests.sh marks the end of that build with <folder>.done. A marker
+    older than this run is left from an earlier make test.
+    """
+    marker = folder + ".done"
+    deadline = time.time() + TOP_BUILD_TIMEOUT
+    print(f"waiting for the top-level build of make test in {folder}", flush=True)
+    while time.time() < deadline:
+        if os.path.exists(marker) and os.stat(marker).st_mtime >= since:
+            print(f"make test finished its top-level build after {time.time() - since:.0f} s", flush=True)
+            return
+        time.sleep(5)
+    print(f"no top-level build of make test after {TOP_BUILD_TIMEOUT} s", flush=True)
+
+
 def wait_for_memory(gigabytes, timeout):
     deadline = time.time() + timeout
     while available_gb() < gigabytes and time.time() < deadline:
         time.sleep(30)
+
+
+def compile_jobs(obj, top):
+    """Make jobs for a build: two, and more for a tb_top build that compiles
+    most of its files again.
+
+    A fault that changes a generated header recompiles every file that reads
+    it, about 500 for tb_top, and at two jobs that one build outlasts every
+    other row. It gets up to COMPILE_JOBS_WIDE jobs, one per
+    COMPILE_FILES_PER_JOB files to compile.
+    """
+    if top != "tb_top":
+        return 2
+    dry_run = subprocess.run(["make", "-n", "-C", obj, "-f", f"V{top}.mk"], stdout=subprocess.PIPE,
+                             stderr=subprocess.DEVNULL, text=True, check=False)
+    files = sum(1 for text in dry_run.stdout.splitlines() if " -c " in text)
+    jobs = max(2, min(COMPILE_JOBS_WIDE, files // COMPILE_FILES_PER_JOB))
+    with open(os.path.join(os.path.dirname(obj), "build.log"), "a", encoding="utf-8") as handle:
+        handle.write(f"\n{files} files to compile, make -j {jobs}\n")
+    return jobs
 
 
 def build_once(src, top, base_obj=None):
@@ -453,20 +495,27 @@ def build_once(src, top, base_obj=None):
         flags = [*VFLAGS, *JOBS_FLAGS, *UNIT_VFLAGS, "--top-module", top, "-f", f"dv/unit/{top[len('tb_'):]}/files.f"]
         timeout = BUILD_TIMEOUT
     deadline = time.time() + timeout
-    make = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", "2"]
-    built = call(["verilator", *flags, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline)
+    # Unit builds stay niced, so that they never slow the top-level build of
+    # a make test beside them. A tb_top build starts only after that build
+    # and shares the cores with its tests on equal terms, or its compile
+    # would wait for the last test.
+    niced = top != "tb_top"
+    built = call(["verilator", *flags, "-Mdir", obj, "-o", f"V{top}"], src, log, deadline, niced)
     taken = 0
     if built and base_obj and os.path.exists(os.path.join(base_obj, f"V{top}")):
         taken = reuse_objects(obj, base_obj)
         with open(log, "a", encoding="utf-8") as handle:
             handle.write(f"\n{taken} objects taken from {base_obj}\n")
+    jobs = compile_jobs(obj, top) if built else 2
+    make = ["make", "-C", obj, "-f", f"V{top}.mk", "-j", str(jobs)]
     if built:
-        built = call(make, src, log, deadline)
+        built = call(make, src, log, deadline, niced)
     if built is False and taken:
         for name in os.listdir(obj):
             if os.path.splitext(name)[1] in (".o", ".d", ".gch"):
                 os.remove(os.path.join(obj, name))
-        built = call(make, src, log, deadline)
+        make[-1] = str(compile_jobs(obj, top))
+        built = call(make, src, log, deadline, niced)
     if built is None:
         return "build-timeout", f"no binary after {timeout} s"
     if not built:
@@ -526,6 +575,8 @@ def main():
     parser.add_argument("--units", default="")
     parser.add_argument("--test-build", default=TEST_BUILD,
                         help="top-level build of make test to start from; empty for none")
+    parser.add_argument("--wait-test-build", action="store_true",
+                        help="wait for the top-level build of a make test started beside this run")
     parser.add_argument("--record", action="store_true", help="write the outcomes into table.tsv")
     parser.add_argument("--record-from", nargs="+", metavar="LOG",
                         help="write the outcomes of earlier runs (results.tsv or saved output) into table.tsv")
@@ -542,8 +593,9 @@ def main():
         record(results)
         print(f"recorded {len(results)} outcomes")
         return
-    global top_slots
+    global top_slots, COMPILE_JOBS_WIDE
     top_slots = TopSlots(max(1, args.top_jobs))
+    COMPILE_JOBS_WIDE = max(2, args.jobs)
     if args.test_build:
         args.test_build = os.path.abspath(args.test_build)
 
@@ -586,6 +638,8 @@ def main():
         obj = os.path.join(WORK, f"base_{top}", "obj")
         base_obj[top] = obj
         base_cwd[top] = src
+        if top == "tb_top" and args.test_build and args.wait_test_build:
+            wait_for_test_build(args.test_build, started)
         if top == "tb_top" and args.test_build:
             mismatch = test_build_mismatch(args.test_build)
             if not mismatch:
