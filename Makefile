@@ -51,11 +51,14 @@ formal-faults:
 # once, and a third one only while memory allows. The top-level build of
 # make test is the baseline when it was made from the same sources. Most of a
 # mutant's time is a single-threaded Verilator pass or test run, so the runner
-# keeps one row per core in flight although each build compiles on two.
+# keeps one row per core in flight. A build compiles on two jobs, or on up to
+# JOBS when a fault recompiles most of tb_top. MUTANT_ARGS=--wait-test-build
+# starts the run beside make test, as .ci/run does.
 MUTANT_TOP_JOBS ?= 3
+MUTANT_ARGS ?=
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS) --top-jobs $(MUTANT_TOP_JOBS) \
-	  --test-build $(BUILD)/test/top
+	  --test-build $(BUILD)/test/top $(MUTANT_ARGS)
 
 # The SF inclusion check against its deliberate faults, one tb_top build each
 .PHONY: sf-faults
