@@ -77,6 +77,7 @@ TOP_BUILD_DISK_GB = 4
 EXTRA_SLOT_SPACING = 120
 COMPILE_JOBS_WIDE = 8
 COMPILE_FILES_PER_JOB = 20
+COMPILE_JOB_MEMORY_GB = 1.5
 
 
 def read_table():
@@ -362,12 +363,22 @@ class BuildKilled(Exception):
     """A build command ended on a signal, which says nothing about the mutant."""
 
 
+def first_to_go():
+    """Make a build the kernel's first choice when memory runs out.
+
+    Builds run beside the tests of make test in CI, and a killed build is
+    started again, but a killed test would fail the run.
+    """
+    with open("/proc/self/oom_score_adj", "w", encoding="utf-8") as handle:
+        handle.write("500")
+
+
 def call(command, cwd, log, deadline, niced=True):
     """Run one build command in its own process group; returns True, False or None on time-out."""
     # The process group lets a time-out stop the compilers that make started
     with open(log, "a", encoding="utf-8") as handle:
         process = subprocess.Popen(["nice", *command] if niced else command, cwd=cwd, stdout=handle,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+                                   stderr=subprocess.STDOUT, start_new_session=True, preexec_fn=first_to_go)
         try:
             status = process.wait(timeout=max(1, deadline - time.time()))
         except subprocess.TimeoutExpired:
@@ -462,14 +473,15 @@ def compile_jobs(obj, top):
     A fault that changes a generated header recompiles every file that reads
     it, about 500 for tb_top, and at two jobs that one build outlasts every
     other row. It gets up to COMPILE_JOBS_WIDE jobs, one per
-    COMPILE_FILES_PER_JOB files to compile.
+    COMPILE_FILES_PER_JOB files to compile and COMPILE_JOB_MEMORY_GB of
+    available memory.
     """
     if top != "tb_top":
         return 2
     dry_run = subprocess.run(["make", "-n", "-C", obj, "-f", f"V{top}.mk"], stdout=subprocess.PIPE,
                              stderr=subprocess.DEVNULL, text=True, check=False)
     files = sum(1 for text in dry_run.stdout.splitlines() if " -c " in text)
-    jobs = max(2, min(COMPILE_JOBS_WIDE, files // COMPILE_FILES_PER_JOB))
+    jobs = max(2, min(COMPILE_JOBS_WIDE, files // COMPILE_FILES_PER_JOB, int(available_gb() / COMPILE_JOB_MEMORY_GB)))
     with open(os.path.join(os.path.dirname(obj), "build.log"), "a", encoding="utf-8") as handle:
         handle.write(f"\n{files} files to compile, make -j {jobs}\n")
     return jobs
