@@ -396,6 +396,25 @@ def call(command, cwd, log, deadline, niced=True):
     return status == 0
 
 
+def same_makefile(mine, theirs):
+    """Whether two generated makefiles differ in VM_USER_DIR alone.
+
+    That folder is where Verilator ran, and with no user C++ files it changes
+    nothing that make builds. Without this, every mutant build compiled
+    Verilator's runtime again, because those objects depend on V<top>.mk.
+    """
+    def without_user_dir(path):
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        if "VM_USER_CLASSES = \\\n\n" not in text:
+            return None
+        start = text.find("VM_USER_DIR = \\\n")
+        return text if start < 0 else text[:start] + text[text.find("\n\n", start):]
+
+    mine_text = without_user_dir(mine)
+    return mine_text is not None and mine_text == without_user_dir(theirs)
+
+
 def reuse_objects(obj, base_obj):
     """Take the baseline's objects for every generated file that came out the same.
 
@@ -407,7 +426,8 @@ def reuse_objects(obj, base_obj):
     for name in os.listdir(obj):
         mine = os.path.join(obj, name)
         theirs = os.path.join(base_obj, name)
-        if os.path.isfile(theirs) and filecmp.cmp(mine, theirs, shallow=False):
+        if os.path.isfile(theirs) and (filecmp.cmp(mine, theirs, shallow=False)
+                                       or name.endswith(".mk") and same_makefile(mine, theirs)):
             os.utime(mine, (now - 7200, now - 7200))
     taken = 0
     for name in os.listdir(base_obj):
@@ -480,7 +500,7 @@ def compile_jobs(obj, top):
         return 2
     dry_run = subprocess.run(["make", "-n", "-C", obj, "-f", f"V{top}.mk"], stdout=subprocess.PIPE,
                              stderr=subprocess.DEVNULL, text=True, check=False)
-    files = sum(1 for text in dry_run.stdout.splitlines() if " -c " in text)
+    files = sum(1 for text in dry_run.stdout.splitlines() if " -c " in text and ".cpp" in text)
     jobs = max(2, min(COMPILE_JOBS_WIDE, files // COMPILE_FILES_PER_JOB, int(available_gb() / COMPILE_JOB_MEMORY_GB)))
     with open(os.path.join(os.path.dirname(obj), "build.log"), "a", encoding="utf-8") as handle:
         handle.write(f"\n{files} files to compile, make -j {jobs}\n")
