@@ -1875,15 +1875,15 @@ In CI the run starts beside ``make test``
 builds niced so that they do not hold up the top-level build of
 ``make test``, and the tb_top rows start when that build is done, sharing
 the cores with its tests, up to four builds at once (``MUTANT_TOP_JOBS=4``).
-A tb_top row then recompiles one or two design files (M21 and M22 in a run
-beside ``make test``), so most of its build is the Verilator pass. A fault
-that changes a header Verilator generates would make its build compile
-nearly all of tb_top again, about 500 files. Such a build compiles on up to
-``JOBS`` jobs, one for every 20 files and every 1.5 GB of available memory,
-instead of two. Verilator's runtime objects are taken from the baseline too,
-because the generated makefiles differ only in the folder Verilator ran in.
-Mutant builds are the kernel's first choice when memory runs out, because a
-killed build is started again, but a killed test fails the run.
+Most tb_top rows then recompile one or two design files (M21, M22 and M24 in
+a run beside ``make test``), so most of their build is the Verilator pass.
+M25 changes a header Verilator generates, so its build compiles all of
+tb_top again, about 750 objects. Such a build compiles on up to ``JOBS``
+jobs, one for every 20 files and every 1.5 GB of available memory, instead
+of two. Verilator's runtime objects are taken from the baseline too, because
+the generated makefiles differ only in the folder Verilator ran in. Mutant
+builds are the kernel's first choice when memory runs out, because a killed
+build is started again, but a killed test fails the run.
 
 The outcomes below are those of ``make mutants`` in the CI run of ``89314dc``
 on a clean clone (33 killed, 1 equivalent, 2 waived, 1,290 s). The result
