@@ -22,7 +22,7 @@ define report
 	cat $(1)/$(basename $(3))_summary.txt
 endef
 
-.PHONY: synth pnr unit
+.PHONY: synth pnr unit remainder
 
 # Full size, synthesis and slow-corner timing
 # SYNTH_SETS=256 synthesizes the layout size the same way, in its own folder.
@@ -61,6 +61,10 @@ pnr:
 	  $(PYTHON) $(ROOT)/syn/summary.py --release $(SYN_BUILD)/unit/$$unit/pnr_report.txt || status=1; \
 	done 3< $(PNR_UNITS); \
 	exit $$status
+
+# What nb_tag_pipe and nb_trackers hold beside their parts (doc/physical.rst)
+remainder:
+	for unit in nb_tag_pipe nb_trackers; do $(ROOT)/syn/remainder.sh $$unit $(SYN_BUILD)/remainder || exit 1; done
 
 # One unit out of context, synthesis and slow-corner timing
 # Example: make -C syn unit UNIT=nb_issue_arb
