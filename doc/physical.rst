@@ -24,6 +24,7 @@ to ``build/syn/``.
    make synth                # full size, synthesis and slow-corner timing
    make -C syn synth SYNTH_SETS=256   # the same at 256 KiB, in synth_256/
    make pnr                  # units of syn/units.txt, to routed layouts
+   make -C syn remainder     # tag pipeline and tracker file beside their parts
    make gate                 # routed nb_learn_regs against its RTL in Icarus
    make gate-slice           # synthesized 256 KiB slice from X, in Icarus
    make gate-slice-test      # top_smoke on the same netlist, in Verilator
@@ -1656,23 +1657,108 @@ clean.
 What is left
 ~~~~~~~~~~~~
 
-Nothing else of the two units has a layout. In the tag pipeline that is
-about 56,100 cells (85,211 less its three parts): the eight RAM wrappers with
-all 72 macros, the SECDED correction of 16 LLC and 12 SF ways in P2, the
-busy-way compare against all 80 trackers, the stage registers from P1 to P5
-and the check-bit encoders of P5. In the tracker file it is about 33,900
-cells (187,509 less its seven parts at their slice size): the event
-decodes, the selects of the chain logic, the two retirement picks
-(``nb_trk_rr_pick_late``) and the CompAck and snoop answer checks. The flow
-can leave a module out of synthesis as a black box (``SYNTH_BLACKBOXES``),
-but placement needs a LEF and a Liberty view of every instance. Its
-hierarchical mode (``BLOCKS``) makes them from each block's own routed
-layout (``generate_abstract``) and places the blocks in the parent as
+Nothing else of the two units has a layout, and what is left is not wiring
+only. In the tag pipeline it is the eight RAM wrappers with all 72 macros,
+the bank select of the rows read at P1, the SECDED correction of 16 LLC and
+12 SF ways in P2, the busy-way compare against all 80 trackers, the stage
+registers from P1 to P5 and the check-bit encoders of P5. In the tracker file
+it is the event decodes, the chain selects of P4, the two retirement picks
+(``nb_trk_rr_pick_late``), the completion reports and unpin events, and the
+CompAck and snoop answer checks.
+
+``make -C syn remainder`` measures it with ``syn/remainder.sh``. The script
+reads ``rtl/nb_llc.f`` with ``read_slang`` as ``make elab`` does, at
+``LLC_SETS=256`` for the tag pipeline and at 48 MSHRs and 32 WBBs for the
+tracker file, and reads every instance of the unit that has a line in
+``syn/units.txt`` as a black box (``--blackboxed-module``). Every cell left
+therefore comes from the unit's own file, its RAM wrappers, the package
+functions it calls or a helper module that no part contains. The script runs
+a flattened generic ``synth``, maps the result to the WC cells of ASAP7 with
+the flow's ABC script, driver, load and excluded cells, and times the mapped
+netlist in OpenSTA with the clock of ``syn/constraint.sdc``. Everything goes
+to ``build/syn/remainder/<unit>/``.
+
+.. list-table:: What is left beside the parts, ``make -C syn remainder``
+   :header-rows: 1
+
+   * - Figure
+     - ``nb_tag_pipe``
+     - ``nb_trackers``
+   * - Parts read as black boxes
+     - ``nb_tag_lookup``, ``nb_part``, ``nb_decide``
+     - all seven of ``syn/units.txt``
+   * - Generic cells after ``synth``, without the black boxes
+     - 38,839
+     - 26,396
+   * - Flops among them
+     - 7,010
+     - 99
+   * - RAM macros
+     - 72 (12 fakeram7_64x256, 12 fakeram7_64x28, 48 fakeram7_128x64)
+     - 0
+   * - Inferred memories
+     - 0
+     - 0
+   * - ASAP7 cells at WC, without the black boxes and macros
+     - 53,605
+     - 22,105
+   * - ASAP7 cell area (um2)
+     - 7,369.5
+     - 2,042.3
+   * - Longest path in generic gates (``ltp``), parts and flops cut
+     - 22 levels, ``p3_op_q`` to ``p4_reclaim_outside_q``
+     - 48 levels, ``u_retire_wbb.after_q`` to the table's ``succ_p4``
+   * - Worst register path, setup at WC, before placement (ps)
+     - +1,935.3 (``p5_valid_q`` to a ``ce_in`` of the SF macros)
+     - +1,937.7 (between two of its 99 flops)
+   * - Worst hold at WC before CTS (ps)
+     - +78.8
+     - +52.3
+   * - Run time and peak memory (``/usr/bin/time -v``)
+     - 2 min 35 s, 0.47 GB
+     - 1 min 19 s, 0.22 GB
+
+Both units one after the other through ``make -C syn remainder`` took
+3 min 28 s and peaked at 0.48 GB. The generic count has more cells
+than the 36,470 and 21,038 gates before ABC, because ABC builds the selects
+from two-input gates. Of those gates, 2,468 and 2,674 carry no source line.
+
+``gates_by_line.txt`` counts the gates before ABC by the source line that
+made them, and shows where the cells go. In the tag pipeline the busy-way
+compare of P2 takes 12,236 gates, the SECDED functions of ``nb_entry_ecc``
+(syndromes and flips in P2, check bits in P5) 11,894, the bank select of the
+rows into ``p2_llc_bits_q`` and ``p2_sf_bits_q`` 4,638, the correction and
+error flags of P2 2,910, and the RAM addresses and write data with the
+initialization walk 1,638. Its flops are the stage registers of P1 (79),
+P2 (1,663), P3 (1,547), P4 (1,773) and P5 (1,356), ``pipe_maint_p5``
+(549), the learning event (17), the SF pointers (16) and the walk (8). In
+the tracker file the one-hot decodes and encodes of ``nb_trk_pkg`` take
+6,081 gates. Of the lines of ``nb_trackers.sv``, the P4 placement of a new
+tracker takes 3,482, the completion reports and unpin events 3,438, the
+CompAck and snoop answer checks with the ingress query 3,168, and the
+retirement and wake logic 1,178, beside 402 in the two retirement picks. Its
+flops are the pointers of the two picks (80), the P1 registers (17) and the
+retirement history (2).
+
+OpenSTA times only the paths that start and end at a flop or a macro pin of
+the remainder, with no wires and an ideal clock. It cannot end a path at a
+pin of a black box, so the paths between parts, which the crossing times of
+``syn/constraint.sdc`` budget (``retire_ok`` through the retirement picks to
+``release_now``, ``p4_match`` through the head pick to ``succ_p4``), are not
+timed by this run. ``ltp`` gives only their depth in generic gates. Its
+mapping is also not the flow's synthesis, so its counts differ from those of
+a ``make -C syn unit`` run (the unit runs less their parts give about 56,100
+and 33,900 cells). No timing closure is claimed for the remainder.
+
+The flow can leave a module out of synthesis as a black box
+(``SYNTH_BLACKBOXES``), but placement needs a LEF and a Liberty view of every
+instance. Its hierarchical mode (``BLOCKS``) makes them from each block's own
+routed layout (``generate_abstract``) and places the blocks in the parent as
 macros. That needs every part laid out at its slice size, which the tracker
-table is not, and what is left of the tag pipeline, with its 72 macros,
-would still be past what routes here. We have not tried it. The rest of the
-two units is timed only by ``make synth`` and by their out-of-context runs
-(see `Units out of context`_).
+table is not, and what is left of the tag pipeline, with its 72 macros, would
+still be past what routes here. We have not tried it. The paths between parts
+are timed only by ``make synth`` and by the out-of-context runs of the two
+units (see `Units out of context`_).
 
 Crossing times
 ~~~~~~~~~~~~~~

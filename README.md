@@ -91,6 +91,7 @@ make lint test elab
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
 | `make synth` | synthesis of the full-size slice, timed at the slow corner before placement. `make -C syn synth SYNTH_SETS=256` does the same at 256 KiB |
 | `make pnr` | layout of every line of `syn/units.txt`, one unit at a time, with one release line per unit (doc/physical.rst) |
+| `make -C syn remainder` | cells, flops, macros, depth and register paths of the tag pipeline and the tracker file beside their laid-out parts, in Yosys and OpenSTA (doc/physical.rst) |
 | `make gate` | the routed `nb_learn_regs` beside its RTL in Icarus, from X, after `make pnr` |
 | `make gate-slice` | the synthesized 256 KiB slice from X through reset in Icarus, after `make -C syn synth SYNTH_SETS=256` (`NETLIST` names another netlist). `SIM=verilator` compares three random initial states instead |
 | `make gate-slice-test` | one top-level test (`TEST`, top_smoke unless set) on the synthesized 256 KiB slice in Verilator |
@@ -212,7 +213,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
-| Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout, and the arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
+| Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | The last `.ci/run` took 31 minutes beside two layouts and a synthesis, above the half hour the requirements aim at. It was not measured on a free machine. In an earlier run beside two layouts, a synthesis and a seed sweep every top-level test took five to seven times its usual time, so tests and mutant runs are now stopped by CPU time instead of wall time |
 | Mutants | A fault that changes a header Verilator generates (M21) recompiles the whole tb_top, about twelve minutes at two jobs. A C++ compile of tb_top can take 4 to 5.4 GB, so two top builds beside other work can still be killed, although the runner retries a killed build |
