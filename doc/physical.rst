@@ -1696,7 +1696,7 @@ to ``build/syn/remainder/<unit>/``.
    * - RAM macros
      - 72 (12 fakeram7_64x256, 12 fakeram7_64x28, 48 fakeram7_128x64)
      - 0
-   * - Inferred memories
+   * - Inferred memories (``memories.txt``)
      - 0
      - 0
    * - ASAP7 cells at WC, without the black boxes and macros
@@ -1715,11 +1715,11 @@ to ``build/syn/remainder/<unit>/``.
      - +78.8
      - +52.3
    * - Run time and peak memory (``/usr/bin/time -v``)
-     - 2 min 35 s, 0.47 GB
-     - 1 min 19 s, 0.22 GB
+     - 2 min 34 s, 0.48 GB
+     - 1 min 2 s, 0.22 GB
 
-Both units one after the other through ``make -C syn remainder`` took
-3 min 28 s and peaked at 0.48 GB. The generic count has more cells
+The two runs in the table ran side by side. Both units one after the other
+through ``make -C syn remainder`` took 3 min 19 s and peaked at 0.47 GB. The generic count has more cells
 than the 36,470 and 21,038 gates before ABC, because ABC builds the selects
 from two-input gates. Of those gates, 2,468 and 2,674 carry no source line.
 

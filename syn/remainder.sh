@@ -47,6 +47,7 @@ yosys -q -l "$work/yosys.log" -p "
   setattr -unset init;
   hierarchy -top $unit;
   synth -top $unit -flatten -run begin:fine;
+  tee -o $work/memories.txt select -count t:\$mem*;
   opt -fast -full; memory_map; opt -full; techmap; opt -fast;
   write_json $work/gates_before_abc.json;
   abc; opt -fast;
