@@ -1705,7 +1705,7 @@ to ``build/syn/remainder/<unit>/``.
    * - ASAP7 cell area (um2)
      - 7,369.5
      - 2,042.3
-   * - Longest path in generic gates (``ltp``), parts and flops cut
+   * - Longest path in generic gates (``ltp``), cut at parts, macros and flops
      - 22 levels, ``p3_op_q`` to ``p4_reclaim_outside_q``
      - 48 levels, ``u_retire_wbb.after_q`` to the table's ``succ_p4``
    * - Worst register path, setup at WC, before placement (ps)
