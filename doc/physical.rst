@@ -484,6 +484,14 @@ netlist they used. The earlier runs, before the tag, are kept at the end.
      - 0
      - 0.6
      - -22.0
+   * - the final RTL (``rtl/`` of ``ed4c812``), synthesized at ``d2ec3ad``
+     - 573,234
+     - 74,872
+     - 168
+     - 279.4
+     - 0
+     - -0.6
+     - -26.2
 
 No setup endpoint fails in any run. In the run of ``ecef5ba`` the worst path
 is the port path from ``l2_slice_snprsp_msg`` to ``slice_l2_snprsp_ready``
@@ -497,7 +505,15 @@ rotation of the line buffers (274.9 ps). Its worst register path runs from
 the P1 CAM line to the successor flags of the tracker table (334.2 ps). The
 run of ``c198a8c`` took 18 minutes (930 s in the flow steps) and gave the
 same figures and the same worst paths, with 10,460 hold endpoints failing at
-BC before clock-tree synthesis. The text below is about the first two runs. The worst register paths run from
+BC before clock-tree synthesis. The run of the final RTL, with the fixes of
+design review rows M1, A1, Q1, MR1 to MR3, A2 and P1, the exact old-value
+redirect and the CAM's head pick in the tracker file, took 64 minutes beside
+a layout, a simulation build and many test runs. Its worst path is the same
+port path (279.4 ps), and its worst register path runs from the P1 CAM line
+to the successor flags of the tracker table (445.2 ps), so the head pick no
+longer limits it. Hold before clock-tree synthesis is -0.6 ps at WC and
+-26.2 ps at BC, with 10,205 endpoints short at BC, left to the layout's hold
+repair. The text below is about the first two runs. The worst register paths run from
 the occupancy event of ``nb_part`` in P4 (``u_tag_pipe/u_part/event_q``) to
 the successor flags of the tracker table (``u_trk/u_table/succ`` and
 ``succ_valid``). Along the way they pass the partition-limit choice, the
