@@ -510,8 +510,8 @@ design review rows M1, A1, Q1, MR1 to MR3, A2 and P1, the exact old-value
 redirect and the CAM's head pick in the tracker file, took 64 minutes beside
 a layout, a simulation build and many test runs. Its worst path is the same
 port path (279.4 ps), and its worst register path runs from the P1 CAM line
-to the successor flags of the tracker table (445.2 ps), so the head pick no
-longer limits it. Hold before clock-tree synthesis is -0.6 ps at WC and
+to the successor flags of the tracker table (445.2 ps, against 334.2 ps on
+the RTL of ``b265dbf``). Hold before clock-tree synthesis is -0.6 ps at WC and
 -26.2 ps at BC, with 10,205 endpoints short at BC, left to the layout's hold
 repair. The text below is about the first two runs. The worst register paths run from
 the occupancy event of ``nb_part`` in P4 (``u_tag_pipe/u_part/event_q``) to
