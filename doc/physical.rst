@@ -2180,6 +2180,18 @@ passed the repair after CTS and global routing. The I/O port now keeps the
 at BC (``io_slice_wdata`` into a staging macro), 25,616 cells, 43 minutes,
 router peak 8.3 GB.
 
+The error reporting of the I/O port changed after that layout (each error
+source has its own line to the registers, design review row P1), so the
+unit was laid out again on the final RTL (tree of ``8c51203``, whose ``rtl/``
+is that of ``ed4c812``), with a staged-RAM layout and then test runs, a
+synthesis and simulation builds beside it. It meets every criterion:
+
+.. code-block:: text
+
+   nb_io_port     PASS  nets 26969/26969 routed, DRC 0, WC setup 323.5/0.0, hold WC 39.2 BC 11.0, BC setup 859.2 ps, cells 25682, area 4567.9 um2, 111 min
+
+The router peaked at 8.3 GB. The run time is that of a loaded machine.
+
 The fixes of design review rows M1 and Q1 changed ``nb_amo_modify`` and
 ``nb_part``, so both were laid out again on the final RTL (trees of
 ``e7ed523`` and ``a7de39b``, whose RTL of the two units is that of
