@@ -359,9 +359,8 @@ failing test stays in ``make test`` and is listed in
      - Each of the three sources has an error line of its own to the
        register block. ``nb_io_err`` registers each event once and keeps
        nothing waiting, so no event can be dropped, and the register block
-       counts every line of a cycle (as for row A2). The layout of
-       ``nb_io_port`` in the physical design notes is of the RTL before this
-       fix and was not made again.
+       counts every line of a cycle (as for row A2). ``nb_io_port`` was laid
+       out again with this fix and passes (physical design notes).
      - ``top_io_fixed_error_count`` runs the example (AW and the first AR
        taken in one cycle, the second AR in the next) and needs
        ``NB_ERR_IO`` to rise by 3. It passes on seeds 1 to 3 in single runs
