@@ -190,10 +190,13 @@ in Verilator.
 | Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
 | Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
+| Setup at WC before placement, 256 KiB, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,234 cells, 74,872 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 21 of 24 lines pass: nb_trk_cam on the final RTL (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_scrub, nb_learn_regs, nb_maint, nb_regs, nb_data_bank, nb_learn, nb_egress, nb_amo_modify, nb_ingress, nb_mem_port, nb_io_port, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +1.6 ps of hold at BC (nb_learn). nb_amo_modify and nb_part were laid out again on the final RTL (+524.6 ps and +32.3 ps of setup at WC), and nb_trk_complete, nb_trk_table and nb_io_port are new passes (+85.7, +95.7 and +244.9 ps). nb_line_buf, nb_issue_arb and nb_ram_sp_staged have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
+| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, final RTL | every control output known | passed on the netlist of the final RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
 | top_smoke on the synthesized 256 KiB slice | passes | RTL of `b265dbf` (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
