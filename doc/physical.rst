@@ -2399,6 +2399,11 @@ whose ``rtl/`` and ``syn/`` are those of ``c198a8c``.
        reset and read 0x30 from ``NB_LEARN_CTRL``.
      - build 1,028 s (Verilator at 5.6 GB, then the C++ compile at ``-O0``,
        two jobs); 1,041 s in all
+   * - ``make gate-slice``, commit ``d2ec3ad`` (``rtl/`` of ``ed4c812``, the
+       final RTL)
+     - Passed. No control output unknown in any cycle, REQ ready 130 cycles
+       after reset, no error
+     - compile 124 s; 303 s in all, beside a CI run and a synthesis
    * - ``make gate-slice-test``, top_smoke seed 1, commit ``126da54``
        (RTL of ``b265dbf``)
      - Passed in 16,920 cycles, with no error
