@@ -57,7 +57,9 @@ task automatic top_ingress_error_same_cycle();
       // Both errors in one cycle at the ingress, sampled between edges
       repeat (Notices + 30) begin
         @(negedge clk);
+`ifdef NB_SLICE_BACKDOOR
         if (u_dut.u_ingress.req_overflow && u_dut.u_ingress.wb_bad_last) coincident++;
+`endif
       end
     end
   join

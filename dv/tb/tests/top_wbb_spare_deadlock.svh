@@ -86,11 +86,15 @@ task automatic top_wbb_spare_deadlock();
       end
     join_none
   end
+`ifdef NB_SLICE_BACKDOOR
   for (int waited = 0; u_dut.u_trk.u_alloc.wbb_cnt_q != 0; waited++) begin
     if (waited > 3000)
       tb_fail($sformatf("window not reached: %0d WBBs still free", u_dut.u_trk.u_alloc.wbb_cnt_q));
     @(posedge clk);
   end
+`else
+  tb_fail("the WBB count needs the slice's RTL (define NB_SLICE_BACKDOOR)");
+`endif
   $display("every WBB busy at cycle %0d", cycle);
 
   // Let the snoops go and wait for every answer to be served
@@ -100,14 +104,18 @@ task automatic top_wbb_spare_deadlock();
   for (int waited = 0, acked = 0; acked < Lines || loads_done < Lines + Victims; waited++) begin
     acked = 0;
     for (int i = 0; i < Lines; i++) acked += int'(wbb_ack_cycle(i % 2, owned[i], start) >= 0);
+`ifdef NB_SLICE_BACKDOOR
     exhausted_cycles += int'(u_dut.u_trk.u_alloc.wbb_cnt_q == 0);
+`endif
     if (waited > 3000) begin
       $display("after the release: %0d of %0d WbAcks, %0d of %0d loads, %0d cycles with no WBB free",
                acked, Lines, loads_done, Lines + Victims, exhausted_cycles);
+`ifdef NB_SLICE_BACKDOOR
       for (int w = NB_MSHRS; w < NB_TRACKERS; w++)
         if (u_dut.u_arb.trk_arb_pass_req[w])
           $display("WBB %0d asks for a %s pass of line %h", w, u_dut.u_arb.trk_arb_pass[w].op.name(),
                    u_dut.u_arb.trk_arb_pass[w].line);
+`endif
       tb_fail("hang: WBBs wait for a spare WBB that only their own passes could free");
     end
     @(posedge clk);
