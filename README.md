@@ -119,6 +119,10 @@ the reasons and what has no layout.
 No release is named, and `NB_VERSION` keeps its pre-release value, because
 several release criteria do not hold.
 
+The final RTL is the `rtl/` of `ed4c812`. Later commits change tests,
+documents, scripts and two checkers (`nb_regs_chk`, `nb_maint_chk`), not
+the design.
+
 These criteria hold:
 
 - Every feature of the requirements is built and runs at the top level.
@@ -126,48 +130,50 @@ These criteria hold:
   MR4, A2 and P1 and the atomic old-value redirect are fixed, and each has a
   top-level or unit test that fails on the RTL before its fix and passes on
   it (doc/design_review.rst).
-- `.ci/run` passes on a clean clone of `5c97948`, the final RTL, with an
-  empty HOME: lint 10 s, test 1,720 s (122 passed, 2 known failures),
-  coverage 9 s (lines 98.9%, branches 98.6%, 138 of 138 cover points), elab
-  14 s, mutants 1,403 s (35 rows: 32 killed, 1 equivalent, 2 waived), formal
-  181 s. It took 56 minutes beside a tb_top build and test runs, above the
-  half hour the requirements aim at. The later commits change documents,
-  known_issues.txt, the line number of mutant row M07, the test
-  top_reclaim_done_pending and its line in top_tests.txt, and one assertion
-  of `nb_regs_chk`.
+- `.ci/run` passes on a clean clone of `876f004` with an empty HOME: lint
+  9 s, test 2,612 s (131 passed, 1 known failure), coverage 9 s (lines
+  99.0%, branches 98.6%, 138 of 138 cover points), and beside the tests elab
+  68 s, formal 307 s and mutants 2,118 s (35 rows: 32 killed, 1 equivalent,
+  2 waived). The run took 44 minutes beside a full-size synthesis, a layout,
+  a gate-level run and a seed sweep. Later commits change documents, the
+  synthesis scripts (`syn/remainder.sh`) and two tests that now build
+  without the slice's internals.
 - The protocol models find no error (`make model`).
+- The 256 KiB synthesis of the final RTL has no failing setup endpoint at WC
+  (+279.4 ps), and its netlist passes the X check from reset
+  (`make gate-slice`).
 
 These criteria do not hold:
 
-- The final RTL has not been measured again. The full-size and 256 KiB
-  synthesis, both gate-level runs and the seed sweep of seeds 1 to 20 are of
-  the RTL of `b265dbf` and `55edead`, before the fixes of rows M1, A1, Q1,
-  MR1 to MR4, A2 and P1, the exact old-value redirect and the CAM's head
-  pick moved into the tracker file.
-- `make pnr` passes for 21 of the 24 lines of `syn/units.txt`. nb_trk_cam
-  passes on the final RTL with +9.0 ps of setup at WC. nb_ram_sp_staged
-  routed clean on its third try but misses hold at BC by 4.9 ps, and its
-  next try keeps a 20 ps hold margin. nb_line_buf, with its own macro
-  placement, routed globally without overflow and was stopped in detailed
-  routing (7,334 violations at 60% of the second pass). nb_issue_arb has no
-  layout of its final RTL. nb_ingress, nb_regs, nb_io_port, nb_maint,
-  nb_mem_port, nb_egress and nb_amo_modify changed after their passing
-  layouts.
+- The seed sweep of seeds 1 to 20 of every random top-level test has not
+  run to its end on the final RTL (see the measured results for how far it
+  got).
+- `make pnr` passes for 22 of the 24 lines of `syn/units.txt`, but not all
+  on the final RTL. nb_trk_cam, nb_ram_sp_staged and nb_io_port pass on it.
+  nb_line_buf, with its own macro placement, routed globally without
+  overflow and has no finished detailed routing. nb_issue_arb has no layout
+  of its final RTL. nb_ingress, nb_regs, nb_maint, nb_mem_port, nb_egress
+  and nb_amo_modify changed after their passing layouts and have not been
+  laid out again. What is left of the tag pipeline and the tracker file
+  beside their parts is not wiring only and has no layout.
 - The whole-lifetime completion bound is undecided. The stages each tracker
   life enters are checked against the flows of `trk_sum` only to 20 steps
   (`trk_life_bmc`), and the unbounded `trk_life` is undecided.
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
   ports.
+- CI takes longer than the half hour the requirements aim at (2,713 s on a
+  free machine before the steps ran side by side, 44 minutes on a loaded
+  one after).
 
 Each figure below names the RTL it was measured on.
 
 ## Measured results
 
-The final RTL is that of `55edead`. The earlier figures are of the RTL of
-`b265dbf` (the `rtl/` of `c198a8c` to `0ac1584` equals it), which lacks the
-fixes of design review rows M1, A1 and Q1 in `nb_amo_modify`,
-`nb_issue_arb` and `nb_part`. All simulation figures are at `LLC_SETS=256`
-in Verilator.
+The final RTL is the `rtl/` of `ed4c812`. Figures of earlier RTL name it.
+The RTL of `55edead` lacks the fixes of design review rows MR1 to MR4, A2
+and P1, the exact old-value redirect and the CAM's head pick in the tracker
+file, and that of `b265dbf` also those of rows M1, A1 and Q1. All simulation
+figures are at `LLC_SETS=256` in Verilator.
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
@@ -181,10 +187,10 @@ in Verilator.
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `a7de39b`: passed in 31 min (lint 9 s, test 1,027 s with 113 passed and 2 known failures, coverage 7 s, elab 10 s, mutants 717 s, formal 86 s), beside two layouts and a synthesis. Later commits add the unit testbench tb_amo_modify (passes seeds 1 to 5 when built as `make test` builds it) and change documents only | `.ci/run` |
-| RTL line and branch coverage | 90% | lines 98.9%, branches 98.4% (CI run on `a7de39b`) | `make coverage` |
-| Cover points of the test plan | every point hit | 135 of 135 (the same run) | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 36 rows: 33 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 717 s in the CI run on `a7de39b` | `make mutants` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `876f004` (final RTL): passed in 44 min (lint 9 s, test 2,612 s with 131 passed and 1 known failure, coverage 9 s, and beside the tests elab 68 s, formal 307 s, mutants 2,118 s), beside a full-size synthesis, a layout, a gate-level run and a seed sweep. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
+| RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `876f004`) | `make coverage` |
+| Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,118 s in the CI run on `876f004` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). That each life enters only the stages of one of the 23 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 119 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, final RTL | no negative slack | +280.1 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +297.2 ps (the partition unit's `shadow_event_q` through the recount-commit limit test to the tracker table's `pass_req`). Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
