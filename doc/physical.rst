@@ -1468,6 +1468,18 @@ The hold repair added about 950 nets against the third try, and the worst
 hold path at BC is still a write-data staging flop to a macro's ``wd_in``
 pin, now with +3.2 ps. The router peaked at about 13 GB.
 
+The drain of design review row MR1 and the range cursor of row MR2 changed
+``nb_maint`` after its layout above, so it was laid out again on the final
+RTL (tree of ``fc6e5be``, whose ``rtl/`` is that of ``ed4c812``), beside a
+CI run, a synthesis and a gate-level build. It meets every criterion, with
+a thin hold margin at BC:
+
+.. code-block:: text
+
+   nb_maint       PASS  nets 8123/8123 routed, DRC 0, WC setup 861.9/0.0, hold WC 8.3 BC 0.7, BC setup 1012.0 ps, cells 7289, area 964.2 um2, 22 min
+
+The worst setup slack is within 4 ps of the earlier layout's.
+
 The worst setup path of ``nb_regs`` is a port path from the APB inputs to
 the reclaim start of a partition write (``apb_slice_pstrb`` to
 ``reg_maint_reclaim_part``), at 140.3 ps in the layout on the current RTL
