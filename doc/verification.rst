@@ -281,8 +281,12 @@ with the reason beside them in ``top_tests.txt``. They are
 by the test), ``top_flush_traffic``, ``top_flush_under_traffic`` and
 ``top_r12_tag_ue_occupancy`` (a full flush empties the L2 models first),
 ``top_registers``, ``top_io_cap``, ``top_ingress_error_same_cycle``,
-``top_io_fixed_error_count`` and ``top_reclaim_done_pending`` (no traffic of
-the L2 models). Note that in ``top_flush_under_traffic`` and
+``top_io_fixed_error_count``, ``top_reclaim_done_pending``,
+``top_maint_status``, ``top_maint_cap`` and ``top_maint_flush_order`` (no
+traffic of the L2 models, or none left at the end), and
+``top_flush_done_pending_write``, ``top_range_done_pending_write`` and
+``top_range_top_of_space`` (their lines are written back or invalidated by
+the test). Note that in ``top_flush_under_traffic`` and
 ``top_r7_final_flush`` the L2 models do hold lines before the test's own call
 of the final flush, and no check point is placed there, so inclusion is not
 checked in those states.
