@@ -386,6 +386,18 @@ recounted count (``u_tag_pipe/u_part/shadow_event_q`` through
 CTS is again -0.1 ps at WC and -25.9 ps at BC, with 74,972 endpoints short
 at BC. The 256 KiB slice was not synthesized again on this RTL.
 
+The tenth run is on the final RTL (the ``rtl/`` of ``ed4c812``, synthesized
+at ``d2ec3ad``), with the fixes of design review rows MR1 to MR3, A2 and P1,
+the exact old-value redirect and the CAM's head pick in the tracker file.
+No setup endpoint fails at WC. The worst path is the same port path, with
+279.4 ps, and the worst register path again starts at the partition unit's
+shadow event register (``u_tag_pipe/u_part/shadow_event_q`` to
+``u_trk/u_table/succ``, 497.4 ps). Hold before CTS is +0.6 ps at WC and
+-23.0 ps at BC, with 74,716 endpoints short at BC, left to the layout's hold
+repair. It has 771,928 cells, 91,550 flops and 736 macros, and took
+38.5 minutes (``NUM_CORES=3``) beside a CI run, a layout and a gate-level
+build.
+
 The unit table below is from the sixth run, with the fourth beside it.
 
 ================  =========  ========  ======  ===========

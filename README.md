@@ -139,9 +139,10 @@ These criteria hold:
   synthesis scripts (`syn/remainder.sh`) and two tests that now build
   without the slice's internals.
 - The protocol models find no error (`make model`).
-- The 256 KiB synthesis of the final RTL has no failing setup endpoint at WC
-  (+279.4 ps), and its netlist passes the X check from reset
-  (`make gate-slice`).
+- The full-size and 256 KiB synthesis of the final RTL have no failing
+  setup endpoint at WC (+279.4 ps in both, `make synth` and
+  `make -C syn synth SYNTH_SETS=256`), and the 256 KiB netlist passes the X
+  check from reset (`make gate-slice`).
 
 These criteria do not hold:
 
@@ -192,8 +193,9 @@ figures are at `LLC_SETS=256` in Verilator.
 | Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,118 s in the CI run on `876f004` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). That each life enters only the stages of one of the 23 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 119 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
-| Setup at WC before placement, full size, final RTL | no negative slack | +280.1 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +297.2 ps (the partition unit's `shadow_event_q` through the recount-commit limit test to the tracker table's `pass_req`). Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
-| Cells and macros, full size, final RTL | none stated | 771,548 cells (trackers 176,447), 91,516 flops, 736 macros | `make synth` |
+| Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
+| Setup at WC before placement, full size, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
+| Cells and macros, full size, final RTL | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
 | Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
 | Setup at WC before placement, 256 KiB, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
