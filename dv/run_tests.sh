@@ -195,7 +195,9 @@ for i in "${!names[@]}"; do
   name=${names[$i]}
   key=${name//[:\/]/_}
   result=$(cat "$BUILD/results/$key" 2>/dev/null || echo "FAIL no result")
-  known=$(grep -m 1 "^${name%%:*}[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
+  # A known issue names a test, or one seed of it as name:seed
+  known=$(grep -m 1 "^${name}[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
+  [ -z "$known" ] && known=$(grep -m 1 "^${name%%:*}[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
   if [ "$result" = PASS ]; then
     passed=$((passed + 1))
     echo "PASS       $name"
