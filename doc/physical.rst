@@ -2428,6 +2428,15 @@ whose ``rtl/`` and ``syn/`` are those of ``c198a8c``.
      - Passed. No control output unknown in any cycle, REQ ready 130 cycles
        after reset, no error
      - compile 124 s; 303 s in all, beside a CI run and a synthesis
+   * - ``make gate-slice-test``, top_smoke seed 1, commit ``d62b59b``
+       (netlist of the final RTL, synthesized at ``d2ec3ad``)
+     - Passed in 16,920 cycles, with no error
+     - build 1,770 s at two jobs, beside a layout and a seed sweep; run 69 s
+   * - top_hit_latency seed 1 on the same build, by hand with the script's
+       plusargs
+     - Passed in 17,667 cycles, 11 cycles from REQ to the first DAT beat in
+       each of the four banks
+     - run 61 s
    * - ``make gate-slice-test``, top_smoke seed 1, commit ``126da54``
        (RTL of ``b265dbf``)
      - Passed in 16,920 cycles, with no error

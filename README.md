@@ -207,6 +207,8 @@ figures are at `LLC_SETS=256` in Verilator.
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, final RTL | every control output known | passed on the netlist of the final RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
+| top_smoke on the synthesized 256 KiB slice, final RTL | passes | passed in 16,920 cycles on the netlist of the final RTL (synthesized at `d2ec3ad`), build 1,770 s at two jobs, run 69 s | `make gate-slice-test` |
+| top_hit_latency on the same netlist, final RTL | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 61 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs | `make gate-slice-test` build (doc/physical.rst) |
 | top_smoke on the synthesized 256 KiB slice | passes | RTL of `b265dbf` (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
 | top_hit_latency on the same netlist | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 86 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs, because the script rebuilds for every test | `make gate-slice-test` build (doc/physical.rst) |
 | Tag pipeline out of context, 256 KiB, WC before placement | no register path under 3.0 ns | worst register path +886.3 ps, worst path +378.7 ps (port to port), 85,211 cells (84,302 before the split of nb_decide) | `make -C syn unit UNIT=nb_tag_pipe` |
@@ -229,7 +231,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
 | Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
-| Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. No other top-level test has run on a netlist. The gate build of tb_top took 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
+| Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants now run beside `make test`, and the whole run has not been timed since. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
 | Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
