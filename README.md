@@ -139,6 +139,9 @@ These criteria hold:
   synthesis scripts (`syn/remainder.sh`) and two tests that now build
   without the slice's internals.
 - The protocol models find no error (`make model`).
+- The 256 KiB netlist of the final RTL passes top_smoke and
+  top_hit_latency (11 cycles in every bank) in Verilator
+  (`make gate-slice-test`).
 - The full-size and 256 KiB synthesis of the final RTL have no failing
   setup endpoint at WC (+279.4 ps in both, `make synth` and
   `make -C syn synth SYNTH_SETS=256`), and the 256 KiB netlist passes the X
@@ -147,15 +150,15 @@ These criteria hold:
 These criteria do not hold:
 
 - The seed sweep of seeds 1 to 20 of every random top-level test has not
-  run to its end on the final RTL (see the measured results for how far it
-  got).
+  run to its end on the final RTL. Of its first 121 runs 120 passed, and seed
+  2 of top_snprsp_accept_bound did not reach its window and is listed.
 - `make pnr` passes for 22 of the 24 lines of `syn/units.txt`, but not all
-  on the final RTL. nb_trk_cam, nb_ram_sp_staged and nb_io_port pass on it.
-  nb_line_buf, with its own macro placement, routed globally without
-  overflow and has no finished detailed routing. nb_issue_arb has no layout
-  of its final RTL. nb_ingress, nb_regs, nb_maint, nb_mem_port, nb_egress
-  and nb_amo_modify changed after their passing layouts and have not been
-  laid out again. What is left of the tag pipeline and the tracker file
+  on the final RTL. nb_trk_cam, nb_ram_sp_staged, nb_io_port and nb_maint
+  pass on it. nb_line_buf, with its own macro placement, routed globally
+  without overflow and has no finished detailed routing. nb_issue_arb has no
+  layout of its final RTL. nb_ingress, nb_regs, nb_mem_port, nb_egress and
+  nb_amo_modify changed after their passing layouts and have not been laid
+  out again. What is left of the tag pipeline and the tracker file
   beside their parts is not wiring only and has no layout.
 - The whole-lifetime completion bound is undecided. The stages each tracker
   life enters are checked against the flows of `trk_sum` only to 20 steps
@@ -186,6 +189,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
+| Seeds 1 to 20 of every random top-level test, final RTL | all pass | not finished: 121 runs (every test on seeds 1, 2 and 11, 24 tests on seed 3, 16 on seed 12), 120 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
 | `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `876f004` (final RTL): passed in 44 min (lint 9 s, test 2,612 s with 131 passed and 1 known failure, coverage 9 s, and beside the tests elab 68 s, formal 307 s, mutants 2,118 s), beside a full-size synthesis, a layout, a gate-level run and a seed sweep. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
