@@ -136,8 +136,10 @@ These criteria hold:
   68 s, formal 307 s and mutants 2,118 s (35 rows: 32 killed, 1 equivalent,
   2 waived). The run took 44 minutes beside a full-size synthesis, a layout,
   a gate-level run and a seed sweep. Later commits change documents, the
-  synthesis scripts (`syn/remainder.sh`) and two tests that now build
-  without the slice's internals.
+  synthesis scripts (`syn/remainder.sh`), two tests that now build without
+  the slice's internals (checked by a Verilator lint of tb_top), and add
+  seed 2 of top_snprsp_accept_bound to `make test` as a listed known issue,
+  with the runner's lookup of a known issue by seed.
 - The protocol models find no error (`make model`).
 - The 256 KiB netlist of the final RTL passes top_smoke and
   top_hit_latency (11 cycles in every bank) in Verilator
