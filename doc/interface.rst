@@ -2624,7 +2624,9 @@ General block
      - RW
      - 0
      - Same bits as ``NB_IRQ_STATUS``. ``slice_irq`` is high while
-       ``NB_IRQ_STATUS & NB_IRQ_ENABLE`` is non-zero.
+       ``NB_IRQ_STATUS & NB_IRQ_ENABLE`` is non-zero. It has no flop of its
+       own, so it follows a status bit or an enable bit in the cycle after
+       the event or the APB write that changes it.
 
 .. list-table:: ``NB_STATUS`` bits
    :header-rows: 1
