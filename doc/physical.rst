@@ -1492,6 +1492,17 @@ a thin hold margin at BC:
 
 The worst setup slack is within 4 ps of the earlier layout's.
 
+The per-source error lines of design review rows A2 and P1 and the damage
+clear of row MR3 changed ``nb_regs``, so it was laid out again on the same
+tree, beside a CI run and a seed sweep. It meets every criterion:
+
+.. code-block:: text
+
+   nb_regs        PASS  nets 13996/13996 routed, DRC 0, WC setup 137.9/0.0, hold WC 14.9 BC 7.3, BC setup 675.9 ps, cells 12826, area 1485.2 um2, 44 min
+
+Its worst setup path is still the port path from the APB inputs to the
+reclaim request (``apb_slice_pwdata`` to ``reg_maint_reclaim_valid``).
+
 The worst setup path of ``nb_regs`` is a port path from the APB inputs to
 the reclaim start of a partition write (``apb_slice_pstrb`` to
 ``reg_maint_reclaim_part``), at 140.3 ps in the layout on the current RTL

@@ -155,12 +155,12 @@ These criteria do not hold:
   run to its end on the final RTL. Of its first 121 runs 120 passed, and seed
   2 of top_snprsp_accept_bound did not reach its window and is listed.
 - `make pnr` passes for 22 of the 24 lines of `syn/units.txt`, but not all
-  on the final RTL. nb_trk_cam, nb_ram_sp_staged, nb_io_port and nb_maint
-  pass on it. nb_line_buf, with its own macro placement, routed globally
-  without overflow and has no finished detailed routing. nb_issue_arb has no
-  layout of its final RTL. nb_ingress, nb_regs, nb_mem_port, nb_egress and
-  nb_amo_modify changed after their passing layouts and have not been laid
-  out again. What is left of the tag pipeline and the tracker file
+  on the final RTL. nb_trk_cam, nb_ram_sp_staged, nb_io_port, nb_maint and
+  nb_regs pass on it. nb_line_buf, with its own macro placement, routed
+  globally without overflow and has no finished detailed routing.
+  nb_issue_arb has no layout of its final RTL. nb_ingress, nb_mem_port,
+  nb_egress and nb_amo_modify changed after their passing layouts and have
+  not been laid out again. What is left of the tag pipeline and the tracker file
   beside their parts is not wiring only and has no layout.
 - The whole-lifetime completion bound is undecided. The stages each tracker
   life enters are checked against the flows of `trk_sum` only to 20 steps
@@ -208,7 +208,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,234 cells, 74,872 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
-| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines pass. On the final RTL: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps) and nb_maint (+861.9 ps, +0.7 ps). On earlier RTL whose files of the unit have not changed since (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_regs, nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
+| Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines pass. On the final RTL: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps), nb_maint (+861.9 ps, +0.7 ps) and nb_regs (+137.9 ps, +7.3 ps). On earlier RTL whose files of the unit have not changed since (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, final RTL | every control output known | passed on the netlist of the final RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
