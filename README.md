@@ -130,16 +130,14 @@ These criteria hold:
   MR4, A2 and P1 and the atomic old-value redirect are fixed, and each has a
   top-level or unit test that fails on the RTL before its fix and passes on
   it (doc/design_review.rst).
-- `.ci/run` passes on a clean clone of `876f004` with an empty HOME: lint
-  9 s, test 2,612 s (131 passed, 1 known failure), coverage 9 s (lines
-  99.0%, branches 98.6%, 138 of 138 cover points), and beside the tests elab
-  68 s, formal 307 s and mutants 2,118 s (35 rows: 32 killed, 1 equivalent,
-  2 waived). The run took 44 minutes beside a full-size synthesis, a layout,
-  a gate-level run and a seed sweep. Later commits change documents, the
-  synthesis scripts (`syn/remainder.sh`), two tests that now build without
-  the slice's internals (checked by a Verilator lint of tb_top), and add
-  seed 2 of top_snprsp_accept_bound to `make test` as a listed known issue,
-  with the runner's lookup of a known issue by seed.
+- `.ci/run` passes on a clean clone of `77d0fbb` with an empty HOME: lint
+  12 s, test 2,412 s (131 passed, 2 known failures: top_fwd_stale_wbb and
+  seed 2 of top_snprsp_accept_bound), coverage 13 s (lines 99.0%, branches
+  98.6%, 138 of 138 cover points), and beside the tests elab 53 s, formal
+  289 s and mutants 1,615 s (35 rows: 32 killed, 1 equivalent, 2 waived). The
+  run took 41 minutes beside a layout and a seed sweep. An earlier run on
+  `876f004` took 44 minutes beside more work. Later commits change documents
+  only.
 - The protocol models find no error (`make model`).
 - The 256 KiB netlist of the final RTL passes top_smoke and
   top_hit_latency (11 cycles in every bank) in Verilator
@@ -168,7 +166,7 @@ These criteria do not hold:
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
   ports.
 - CI takes longer than the half hour the requirements aim at (2,713 s on a
-  free machine before the steps ran side by side, 44 minutes on a loaded
+  free machine before the steps ran side by side, 41 minutes on a loaded
   one after).
 
 Each figure below names the RTL it was measured on.
@@ -194,10 +192,10 @@ figures are at `LLC_SETS=256` in Verilator.
 | Seeds 1 to 20 of every random top-level test, final RTL | all pass | not finished: 121 runs (every test on seeds 1, 2 and 11, 24 tests on seed 3, 16 on seed 12), 120 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `876f004` (final RTL): passed in 44 min (lint 9 s, test 2,612 s with 131 passed and 1 known failure, coverage 9 s, and beside the tests elab 68 s, formal 307 s, mutants 2,118 s), beside a full-size synthesis, a layout, a gate-level run and a seed sweep. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
-| RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `876f004`) | `make coverage` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `77d0fbb` (final RTL): passed in 41 min (lint 12 s, test 2,412 s with 131 passed and 2 known failures, coverage 13 s, and beside the tests elab 53 s, formal 289 s, mutants 1,615 s), beside a layout and a seed sweep. On `876f004`: 44 min beside more work. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
+| RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `77d0fbb`) | `make coverage` |
 | Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,118 s in the CI run on `876f004` | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,615 s in the CI run on `77d0fbb` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). That each life enters only the stages of one of the 23 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 119 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Setup at WC before placement, full size, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
