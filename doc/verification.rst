@@ -1177,15 +1177,15 @@ several times their usual wall time:
    SWEEP_JOBS=4 dv/seed_sweep.sh <build>/Vtb_top <logs>
    FIRST_SEED=11 LAST_SEED=20 SWEEP_JOBS=3 dv/seed_sweep.sh <build>/Vtb_top <logs2>
 
-When these figures were taken the sweeps had 121 results: all 27 tests on
-seeds 1, 2 and 11, 24 on seed 3 and 16 on seed 12. 120 passed. The one
+When these figures were taken the sweeps had 161 results: all 27 tests on
+seeds 1, 2, 3, 11 and 12, 18 on seed 4 and 8 on seed 13. 160 passed. The one
 failure is seed 2 of ``top_snprsp_accept_bound``, whose phase 2 never held
 a snoop answer in a cycle in which an AXI R beat was taken, so the test
 failed with its window not reached. Every acceptance bound held in that run
 (longest SNPRSP wait 1 cycle), and seed 1 reaches the window in only 3
 cycles, so the test is thin there rather than the slice at fault. Seed 2 is
 now a line of ``make test``, listed in ``known_issues.txt``. Seeds 4 to 10
-and 13 to 20 have no result, so the sweep does not yet meet the release
+and 13 to 20 are incomplete, so the sweep does not yet meet the release
 rule above.
 
 Earlier sweeps

@@ -150,7 +150,7 @@ These criteria hold:
 These criteria do not hold:
 
 - The seed sweep of seeds 1 to 20 of every random top-level test has not
-  run to its end on the final RTL. Of its first 121 runs 120 passed, and seed
+  run to its end on the final RTL. Of its first 161 runs 160 passed, and seed
   2 of top_snprsp_accept_bound did not reach its window and is listed.
 - `make pnr` passes for 22 of the 24 lines of `syn/units.txt`, but not all
   on the final RTL. nb_trk_cam, nb_ram_sp_staged, nb_io_port, nb_maint and
@@ -189,7 +189,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
-| Seeds 1 to 20 of every random top-level test, final RTL | all pass | not finished: 121 runs (every test on seeds 1, 2 and 11, 24 tests on seed 3, 16 on seed 12), 120 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
+| Seeds 1 to 20 of every random top-level test, final RTL | all pass | not finished: 161 runs (every test on seeds 1, 2, 3, 11 and 12, 18 tests on seed 4, 8 on seed 13), 160 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
 | `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `77d0fbb` (final RTL): passed in 41 min (lint 12 s, test 2,412 s with 131 passed and 2 known failures, coverage 13 s, and beside the tests elab 53 s, formal 289 s, mutants 1,615 s), beside a layout and a seed sweep. On `876f004`: 44 min beside more work. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
