@@ -976,6 +976,16 @@ The tracker may reuse its buffer once its last beat has been taken on W, which
 can be before the AW is. The entry stays in the table until its B, so the
 line stays ordered.
 
+A failed R beat or B needs its line address for the error event, and the
+line tables have one read port each, which AR or AW issue also uses. The
+lookup takes that port in the cycle after the failed beat leaves the skid
+buffer, or after the failed B frees its entry, and issue waits that cycle.
+The event is registered on the port's own R or B line in the cycle after
+the lookup. Every failed beat and every failed B gets its lookup, one per
+cycle, so R beats and B are never held for the error log and BREADY is low
+only in the first cycle after reset. A run of failed beats delays AR issue by
+one cycle each, which is bounded by the reads outstanding.
+
 Egress
 ~~~~~~
 
@@ -1276,10 +1286,10 @@ Signal                          Type                   From, to     Meaning
 ``pipe_reg_err_p4``             nb_err_evt_t           pipe,regs
 ``dat_reg_err_valid[B]``        logic                  data,regs    data error event
 ``dat_reg_err[B]``              nb_err_evt_t           data,regs
-``mem_reg_err_valid``           logic                  mem,regs     AXI error event
-``mem_reg_err``                 nb_err_evt_t           mem,regs
-``trk_reg_err_valid``           logic                  trk,regs     protocol error event
-``trk_reg_err``                 nb_err_evt_t           trk,regs
+``mem_reg_err_valid[2]``        logic                  mem,regs     AXI error of R, B
+``mem_reg_err[2]``              nb_err_evt_t           mem,regs
+``trk_reg_err_valid[2]``        logic                  trk,regs     protocol error of CompAck, snoop answer
+``trk_reg_err[2]``              nb_err_evt_t           trk,regs
 ``io_reg_err_valid[3]``         logic                  io,regs      I/O error of AW, AR, protocol error of P4
 ``io_reg_err[3]``               nb_err_evt_t           io,regs
 ``reg_mem_rd_cap``              logic [5:0]            regs,mem     outstanding read cap (0 means 48)
@@ -1306,18 +1316,27 @@ no tracker expects and the ingress for a SNPRSP with a wrong ``last``. Only
 the data array and the tag pipe fill ``BANK``, ``ROW`` and ``WAY``.
 
 Errors of different sources can meet in one cycle, so no unit merges its
-sources into one event. The ingress has an error line for each of REQ, WB and
-SNPRSP intake, and the I/O port one for AW, one for AR and one for the
-reserved atomics and WB classes of P4 plans. Each line is a flop loaded in the
-cycle of its error, so nothing waits and nothing is dropped. The register
-block adds one to a counter for every valid line of its kind in a cycle, and
-the banks and the pipe add their word and way counts. For the first-error
-record it takes the lowest kind code of the cycle and, among equal kinds, the
-lowest line in the order banks 0 to 3, pipe, memory port, trackers, ingress
-REQ, WB, SNPRSP, I/O AW, AR and P4. ``nb_regs_chk`` asserts that every AXI,
-protocol and I/O event adds exactly one to its counter, and the checkers of
-the ingress and the I/O port that every error is reported on its own line in
-the next cycle and nothing else is.
+sources into one event. The memory port has an error line for R and one for
+B, the tracker file one for CompAcks and one for snoop answers, the ingress
+one for each of REQ, WB and SNPRSP intake, and the I/O port one for AW, one
+for AR and one for the reserved atomics and WB classes of P4 plans. Each line
+is a flop loaded in the cycle of its error, or in the memory port two cycles
+after it (see below), so nothing waits and nothing is dropped. For example,
+an unexpected CompAck and an unexpected snoop answer taken together in each
+of sixteen cycles give two events in each of the next sixteen cycles, and
+``NB_ERR_PROTOCOL`` rises by 32.
+
+The register block adds one to a counter for every valid line of its kind in
+a cycle, and the banks and the pipe add their word and way counts. For the
+first-error record it takes the lowest kind code of the cycle and, among
+equal kinds, the lowest line in the order banks 0 to 3, pipe, memory R, B,
+tracker CompAck, snoop answer, ingress REQ, WB, SNPRSP, I/O AW, AR and P4.
+``nb_regs_chk`` asserts that every counter rises by exactly the reports of its
+kind in the cycle (one per AXI, protocol and I/O event, the word and way
+counts for the others). The checkers of the ingress and the I/O port assert
+that every error is reported on its own line in the next cycle and nothing
+else is, and ``nb_mem_port_chk`` that a failed B shows on the B line three
+cycles after its handshake.
 
 Both register blocks gate the APB access phase with the synchronized reset
 itself, not with a flop behind it, so an access that waited through reset

@@ -180,8 +180,8 @@ module nb_trk_formal
 
   logic           slice_l2_snp_valid;
   nb_snp_msg_t    slice_l2_snp_msg;
-  logic           trk_reg_err_valid;
-  nb_err_evt_t    trk_reg_err;
+  logic           trk_reg_err_valid[NB_TRK_ERR_SOURCES];
+  nb_err_evt_t    trk_reg_err      [NB_TRK_ERR_SOURCES];
 
   nb_mshr_vec_t   trk_mod_want;
   nb_mod_ctl_t    trk_mod_payload       [NB_MSHRS];

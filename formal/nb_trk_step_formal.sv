@@ -132,8 +132,8 @@ module nb_trk_step_formal
   nb_rsp_msg_t   rsp_msg;
   logic          snp_valid;
   nb_snp_msg_t   snp_msg;
-  logic          err_valid;
-  nb_err_evt_t   err;
+  logic          err_valid[NB_TRK_ERR_SOURCES];
+  nb_err_evt_t   err      [NB_TRK_ERR_SOURCES];
   nb_mshr_vec_t  mod_want;
   nb_mod_ctl_t   mod_payload  [NB_MSHRS];
   nb_mshr_vec_t  io_ready;

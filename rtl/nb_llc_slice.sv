@@ -299,10 +299,10 @@ module nb_llc_slice
   logic             trk_ing_snp_query_expected;
   logic             trk_ing_snp_query_data;
   logic             trk_egr_dat_poison;
-  logic        mem_reg_err_valid;
-  nb_err_evt_t mem_reg_err;
-  logic        trk_reg_err_valid;
-  nb_err_evt_t trk_reg_err;
+  logic        mem_reg_err_valid[NB_MEM_ERR_SOURCES];
+  nb_err_evt_t mem_reg_err      [NB_MEM_ERR_SOURCES];
+  logic        trk_reg_err_valid[NB_TRK_ERR_SOURCES];
+  nb_err_evt_t trk_reg_err      [NB_TRK_ERR_SOURCES];
   logic [5:0]  reg_mem_rd_cap;
   logic [5:0]  reg_mem_wr_cap;
 

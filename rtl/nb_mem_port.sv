@@ -3,7 +3,8 @@
 // Reads and writes run in two halves that share only the write-pending-table
 // lookup, through which a read or a write waits for the B of every older write
 // to its line. Both halves issue one address and move one data beat per cycle.
-// AXI error responses become error events for the register block.
+// Every failed R beat and every failed B becomes an error event on the
+// register block's read or write line.
 
 module nb_mem_port
   import nb_pkg::*;
@@ -37,8 +38,8 @@ module nb_mem_port
     // Registers
     input  logic        [5:0] reg_mem_rd_cap,
     input  logic        [5:0] reg_mem_wr_cap,
-    output logic              mem_reg_err_valid,
-    output nb_err_evt_t       mem_reg_err,
+    output logic              mem_reg_err_valid[NB_MEM_ERR_SOURCES],
+    output nb_err_evt_t       mem_reg_err      [NB_MEM_ERR_SOURCES],
 
     // Maintenance drain
     output logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid,
@@ -87,6 +88,8 @@ module nb_mem_port
   localparam logic [3:0] CacheModifiable = 4'b0011;
   localparam logic [2:0] ProtData = 3'b000;
   localparam logic [5:0] CapLimit = 6'(NB_WPT_ENTRIES);
+  localparam int unsigned ReadSource = 0;
+  localparam int unsigned WriteSource = 1;
 
   logic          [NB_MEM_ID_W-1:0] rd_cap;
   logic          [NB_MEM_ID_W-1:0] wr_cap;
@@ -100,13 +103,8 @@ module nb_mem_port
 
   logic                            rd_err_valid;
   nb_line_addr_t                   rd_err_line;
-  logic                            rd_err_ack;
   logic                            wr_err_valid;
   nb_line_addr_t                   wr_err_line;
-  logic                            wr_err_ack;
-  logic                            err_turn_q;
-  logic                            err_pick_wr;
-  nb_line_addr_t                   err_line;
 
   // Fixed burst attributes
   assign slice_mem_awlen = LineBurstLen;
@@ -155,8 +153,7 @@ module nb_mem_port
       .wr_rd_free_valid     (wr_rd_free_valid),
       .wr_rd_free_idx       (wr_rd_free_idx),
       .rd_err_valid         (rd_err_valid),
-      .rd_err_line          (rd_err_line),
-      .rd_err_ack           (rd_err_ack)
+      .rd_err_line          (rd_err_line)
   );
 
   nb_mem_wr u_wr (
@@ -194,31 +191,25 @@ module nb_mem_port
       .wr_rd_free_idx       (wr_rd_free_idx),
       .wr_err_valid         (wr_err_valid),
       .wr_err_line          (wr_err_line),
-      .wr_err_ack           (wr_err_ack),
       .mem_maint_wpt_valid  (mem_maint_wpt_valid)
   );
 
-  // ---------------------------------------------------------------------------
-  // Error events, one per cycle, alternating when both sides hold one
-
-  assign err_pick_wr = wr_err_valid && (!rd_err_valid || err_turn_q);
-  assign rd_err_ack  = rd_err_valid && !err_pick_wr;
-  assign wr_err_ack  = err_pick_wr;
-  assign err_line    = err_pick_wr ? wr_err_line : rd_err_line;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_turn_q <= 1'b0;
-    end else if (rd_err_valid && wr_err_valid) begin
-      err_turn_q <= !err_turn_q;
-    end
-  end
-
-  assign mem_reg_err_valid = rd_err_valid || wr_err_valid;
-  assign mem_reg_err = '{
-          kind: err_pick_wr ? NB_ERR_AXI_WRITE : NB_ERR_AXI_READ,
+  // Error events
+  assign mem_reg_err_valid[ReadSource] = rd_err_valid;
+  assign mem_reg_err[ReadSource] = '{
+          kind: NB_ERR_AXI_READ,
           addr_valid: 1'b1,
-          line: err_line,
+          line: rd_err_line,
+          bank: '0,
+          row: '0,
+          way: '0
+      };
+
+  assign mem_reg_err_valid[WriteSource] = wr_err_valid;
+  assign mem_reg_err[WriteSource] = '{
+          kind: NB_ERR_AXI_WRITE,
+          addr_valid: 1'b1,
+          line: wr_err_line,
           bank: '0,
           row: '0,
           way: '0

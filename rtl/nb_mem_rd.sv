@@ -53,8 +53,7 @@ module nb_mem_rd
 
     // Error event, held until taken
     output logic          rd_err_valid,
-    output nb_line_addr_t rd_err_line,
-    input  logic          rd_err_ack
+    output nb_line_addr_t rd_err_line
 );
 
   localparam int unsigned Slots = NB_MSHRS;
@@ -254,12 +253,10 @@ module nb_mem_rd
   // ---------------------------------------------------------------------------
   // Line buffer write and completion
 
-  // Every failed beat is one error event, so such a beat waits while an
-  // earlier event is still held
   assign head_is_last = skid_head.beat;
   assign head_needs_err = skid_head.beat_error;
 
-  assign mem_lb_wr_valid = !skid_empty && !(head_needs_err && (rd_err_valid || err_lookup_q));
+  assign mem_lb_wr_valid = !skid_empty;
   assign mem_lb_wr = '{
           trk: nb_trk_t'(skid_head.id),
           beat: skid_head.beat,
@@ -282,8 +279,9 @@ module nb_mem_rd
     end
   end
 
-  // The slot keeps its line for this lookup, because the tracker can send a
-  // new read for it only after the done that leaves in the same cycle
+  // Every failed beat is one error event on the read line, two cycles after
+  // its pop. The slot keeps its line for this lookup, because the tracker can
+  // send a new read for it only after the done that leaves in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_lookup_q <= 1'b0;
@@ -294,11 +292,7 @@ module nb_mem_rd
       if (skid_pop && head_needs_err) begin
         err_slot_q <= skid_head.id;
       end
-      if (err_lookup_q) begin
-        rd_err_valid <= 1'b1;
-      end else if (rd_err_ack) begin
-        rd_err_valid <= 1'b0;
-      end
+      rd_err_valid <= err_lookup_q;
     end
   end
 

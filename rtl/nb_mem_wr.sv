@@ -60,7 +60,6 @@ module nb_mem_wr
     // Error event, held until taken
     output logic          wr_err_valid,
     output nb_line_addr_t wr_err_line,
-    input  logic          wr_err_ack,
 
     // Entries in use, from acceptance to B
     output logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid
@@ -229,8 +228,7 @@ module nb_mem_wr
   // ---------------------------------------------------------------------------
   // B
 
-  // Only one error event is held at a time, so B stops while one waits
-  assign slice_mem_bready = live_q && !wr_err_valid && !err_lookup_q && !(b_valid_q && b_error_q);
+  assign slice_mem_bready = live_q;
   assign b_take           = mem_slice_bvalid && slice_mem_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -276,11 +274,7 @@ module nb_mem_wr
       if (free_now && b_error_q) begin
         err_idx_q <= b_id_q;
       end
-      if (err_lookup_q) begin
-        wr_err_valid <= 1'b1;
-      end else if (wr_err_ack) begin
-        wr_err_valid <= 1'b0;
-      end
+      wr_err_valid <= err_lookup_q;
     end
   end
 

@@ -512,10 +512,13 @@ package nb_pkg;
     nb_llc_way_t   way;
   } nb_err_evt_t;
 
-  // Error report lines of the ingress (REQ credit, WB last, SNPRSP last) and
-  // of the I/O port (AW, AR, reserved atomic or WB class)
+  // Error report lines of the ingress (REQ credit, WB last, SNPRSP last), of
+  // the I/O port (AW, AR, reserved atomic or WB class), of the tracker file
+  // (CompAck, snoop answer) and of the memory port (R, B)
   localparam int unsigned NB_ING_ERR_SOURCES = 3;
   localparam int unsigned NB_IO_ERR_SOURCES = 3;
+  localparam int unsigned NB_TRK_ERR_SOURCES = 2;
+  localparam int unsigned NB_MEM_ERR_SOURCES = 2;
 
   // Address decode
   function automatic nb_bank_t nb_bank_of(nb_line_addr_t line);

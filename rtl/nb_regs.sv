@@ -43,10 +43,10 @@ module nb_regs
   input  nb_err_evt_t      dat_reg_err         [NB_BANKS],
   input  nb_ecc_word_cnt_t dat_reg_err_ce_words[NB_BANKS],
   input  nb_ecc_word_cnt_t dat_reg_err_ue_words[NB_BANKS],
-  input  logic        mem_reg_err_valid,
-  input  nb_err_evt_t mem_reg_err,
-  input  logic        trk_reg_err_valid,
-  input  nb_err_evt_t trk_reg_err,
+  input  logic        mem_reg_err_valid[NB_MEM_ERR_SOURCES],
+  input  nb_err_evt_t mem_reg_err      [NB_MEM_ERR_SOURCES],
+  input  logic        trk_reg_err_valid[NB_TRK_ERR_SOURCES],
+  input  nb_err_evt_t trk_reg_err      [NB_TRK_ERR_SOURCES],
   input  logic        ing_reg_err_valid[NB_ING_ERR_SOURCES],
   input  nb_err_evt_t ing_reg_err      [NB_ING_ERR_SOURCES],
   input  logic        io_reg_err_valid [NB_IO_ERR_SOURCES],
@@ -114,7 +114,9 @@ module nb_regs
   localparam int unsigned ErrKinds = 10;
   localparam int unsigned IrqBits = 11;
   localparam logic [IrqBits-1:0] IrqDefined = 11'h77F;
-  localparam int unsigned IngSource = NB_BANKS + 3;
+  localparam int unsigned MemSource = NB_BANKS + 1;
+  localparam int unsigned TrkSource = MemSource + NB_MEM_ERR_SOURCES;
+  localparam int unsigned IngSource = TrkSource + NB_TRK_ERR_SOURCES;
   localparam int unsigned IoSource = IngSource + NB_ING_ERR_SOURCES;
   localparam int unsigned Sources = IoSource + NB_IO_ERR_SOURCES;
   localparam logic [NB_APB_ADDR_W-1:0] AddrDamageStatus = 12'h240;
@@ -159,10 +161,14 @@ module nb_regs
   end
   assign source_valid[NB_BANKS]     = pipe_reg_err_valid_p4;
   assign source_event[NB_BANKS]     = pipe_reg_err_p4;
-  assign source_valid[NB_BANKS + 1] = mem_reg_err_valid;
-  assign source_event[NB_BANKS + 1] = mem_reg_err;
-  assign source_valid[NB_BANKS + 2] = trk_reg_err_valid;
-  assign source_event[NB_BANKS + 2] = trk_reg_err;
+  for (genvar index = 0; index < NB_MEM_ERR_SOURCES; index++) begin : g_mem_source
+    assign source_valid[MemSource + index] = mem_reg_err_valid[index];
+    assign source_event[MemSource + index] = mem_reg_err[index];
+  end
+  for (genvar index = 0; index < NB_TRK_ERR_SOURCES; index++) begin : g_trk_source
+    assign source_valid[TrkSource + index] = trk_reg_err_valid[index];
+    assign source_event[TrkSource + index] = trk_reg_err[index];
+  end
   for (genvar index = 0; index < NB_ING_ERR_SOURCES; index++) begin : g_ing_source
     assign source_valid[IngSource + index] = ing_reg_err_valid[index];
     assign source_event[IngSource + index] = ing_reg_err[index];
@@ -180,7 +186,7 @@ module nb_regs
   always_comb begin
     for (int kind = 0; kind < ErrKinds; kind++) begin
       kind_hits[kind] = '0;
-      for (int source = NB_BANKS + 1; source < Sources; source++) begin
+      for (int source = MemSource; source < Sources; source++) begin
         if (source_valid[source] && (source_event[source].kind == nb_err_kind_e'(kind))) begin
           kind_hits[kind] = kind_hits[kind] + 8'd1;
         end

@@ -110,8 +110,8 @@ module nb_trackers
     output nb_snp_msg_t slice_l2_snp_msg,
 
     // Registers
-    output logic        trk_reg_err_valid,
-    output nb_err_evt_t trk_reg_err,
+    output logic        trk_reg_err_valid[NB_TRK_ERR_SOURCES],
+    output nb_err_evt_t trk_reg_err      [NB_TRK_ERR_SOURCES],
 
     // Maintenance drain
     output nb_trk_vec_t trk_maint_busy,

@@ -435,10 +435,6 @@ module nb_cover_mon
   cover property (@(posedge clk) disable iff (!rst_n)
     (slice_mem_wvalid && !mem_slice_wready) ##1 (slice_mem_wvalid && !mem_slice_wready)
       ##1 mem_w_fire);
-  cp_mem_b_backpressure_held :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    (mem_slice_bvalid && !slice_mem_bready) ##1 (mem_slice_bvalid && !slice_mem_bready)
-      ##1 mem_b_fire);
   cp_mem_ar_backpressure_held :
   cover property (@(posedge clk) disable iff (!rst_n)
     (slice_mem_arvalid && !mem_slice_arready) ##1 (slice_mem_arvalid && !mem_slice_arready)

@@ -27,6 +27,7 @@ module nb_mem_port_chk
 
     input logic [5:0] reg_mem_rd_cap,
     input logic [5:0] reg_mem_wr_cap,
+    input logic       mem_reg_err_valid[NB_MEM_ERR_SOURCES],
 
     input logic [NB_WPT_ENTRIES-1:0] mem_maint_wpt_valid,
 
@@ -422,30 +423,55 @@ module nb_mem_port_chk
     end
   end
 
-  // BREADY is dropped only while the error of a B taken in the last four
-  // cycles waits for the error log, so B is never held back otherwise
-  localparam int unsigned BreadyLowMax = 4;
-
-  logic       out_of_reset_q;
-  logic [2:0] b_error_window_q;
+  // BREADY is low only in the first cycle after reset. A failed B is logged
+  // on its own line, so B never waits for the error log.
+  logic out_of_reset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_of_reset_q   <= 1'b0;
-      b_error_window_q <= '0;
+      out_of_reset_q <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
-      if (b_take && (mem_slice_bresp != 2'b00)) begin
-        b_error_window_q <= 3'(BreadyLowMax);
-      end else if (b_error_window_q != '0) begin
-        b_error_window_q <= b_error_window_q - 3'd1;
-      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q |-> slice_mem_bready)
+  else $error("%m: BREADY low after the first cycle out of reset");
+
+  // Error lines. A failed B of an open write is logged on the write line
+  // three cycles after its handshake, and nothing else is. A failed R beat
+  // waits in the skid buffer for the line buffer, so the read line is checked
+  // by count: never more events than failed beats taken.
+  localparam int unsigned ReadSource = 0;
+  localparam int unsigned WriteSource = 1;
+
+  logic       failed_b;
+  logic [2:0] failed_b_q;
+  logic       failed_r;
+  int         read_errors_open_q;
+
+  assign failed_b = b_take && (mem_slice_bresp != 2'b00) && b_open_q[mem_slice_bid];
+  assign failed_r = r_take && (mem_slice_rresp != 2'b00) && r_open_q[mem_slice_rid];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mem_reg_err_valid[WriteSource] == failed_b_q[2])
+  else
+    $error("%m: write error line %0d, failed B %0d", mem_reg_err_valid[WriteSource], failed_b_q[2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_b_q         <= '0;
+      read_errors_open_q <= 0;
+    end else begin
+      failed_b_q <= {failed_b_q[1:0], failed_b};
+      read_errors_open_q <= read_errors_open_q + int'(failed_r) -
+                            int'(mem_reg_err_valid[ReadSource]);
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_of_reset_q && (b_error_window_q == '0) |-> slice_mem_bready)
-  else $error("%m: BREADY low with no write error waiting");
+    read_errors_open_q + int'(failed_r) >= int'(mem_reg_err_valid[ReadSource]))
+  else $error("%m: read error event without a failed R beat");
 
   // Entries in use as the maintenance drain sees them: one for every write
   // accepted two cycles ago and without a B two cycles ago, and one under

@@ -2,8 +2,11 @@
 
 module nb_regs_chk
   import nb_pkg::*;
+  import nb_ecc_pkg::*;
+  import nb_tag_pkg::*;
 #(
-    parameter int unsigned Sources = NB_BANKS + 9,
+    parameter int unsigned Sources = NB_BANKS + 1 + NB_MEM_ERR_SOURCES + NB_TRK_ERR_SOURCES +
+                                     NB_ING_ERR_SOURCES + NB_IO_ERR_SOURCES,
     parameter int unsigned ErrKinds = 10,
     parameter int unsigned IrqBits = 11
 ) (
@@ -11,6 +14,11 @@ module nb_regs_chk
   input logic        rst_n,
   input logic        source_valid[Sources],
   input nb_err_evt_t source_event[Sources],
+  input logic             pipe_reg_err_valid_p4,
+  input nb_tag_err_cnt_t  pipe_reg_err_cnt_p4,
+  input logic             dat_reg_err_valid   [NB_BANKS],
+  input nb_ecc_word_cnt_t dat_reg_err_ce_words[NB_BANKS],
+  input nb_ecc_word_cnt_t dat_reg_err_ue_words[NB_BANKS],
   input logic        any_event,
   input nb_err_evt_t first_event,
   input logic [31:0] err_count_q[ErrKinds],
@@ -46,21 +54,43 @@ module nb_regs_chk
     end
   end
 
-  // Each AXI, protocol and I/O event adds exactly one to its counter, also
-  // when several sources fire in one cycle, and the sum stops at all ones.
-  // The bank lines carry word counts and the pipe's carries way counts, so
-  // they are left out.
-  logic [Sources-1:0] kind_hit[int'(NB_ERR_AXI_READ):int'(NB_ERR_IO)];
+  // Every counter rises by exactly the reports of its kind in the cycle and
+  // stops at all ones. Each AXI, protocol and I/O event adds one, also when
+  // several lines fire in one cycle. The banks report word counts and the
+  // pipe way counts, so those kinds take the units' counts instead.
+  logic [Sources-1:0] kind_hit[ErrKinds];
+  logic [31:0]        step    [ErrKinds];
 
-  for (genvar kind = int'(NB_ERR_AXI_READ); kind <= int'(NB_ERR_IO); kind++) begin : g_count
-    logic [32:0] sum;
-    logic [31:0] expected_q;
-
+  for (genvar kind = 0; kind < ErrKinds; kind++) begin : g_hit
     for (genvar source = 0; source < Sources; source++) begin : g_source
       assign kind_hit[kind][source] = (source > NB_BANKS) && source_valid[source] &&
                                       (source_event[source].kind == nb_err_kind_e'(kind));
     end
-    assign sum = 33'(err_count_q[kind]) + 33'($countones(kind_hit[kind]));
+  end
+
+  always_comb begin
+    for (int kind = 0; kind < ErrKinds; kind++) begin
+      step[kind] = 32'($countones(kind_hit[kind]));
+    end
+    for (int bank = 0; bank < NB_BANKS; bank++) begin
+      if (dat_reg_err_valid[bank]) begin
+        step[NB_ERR_DATA_CE] += 32'(dat_reg_err_ce_words[bank]);
+        step[NB_ERR_DATA_UE] += 32'(dat_reg_err_ue_words[bank]);
+      end
+    end
+    if (pipe_reg_err_valid_p4) begin
+      step[NB_ERR_TAG_CE] += 32'(pipe_reg_err_cnt_p4.tag_ce);
+      step[NB_ERR_TAG_UE] += 32'(pipe_reg_err_cnt_p4.tag_ue);
+      step[NB_ERR_SF_CE]  += 32'(pipe_reg_err_cnt_p4.sf_ce);
+      step[NB_ERR_SF_UE]  += 32'(pipe_reg_err_cnt_p4.sf_ue);
+    end
+  end
+
+  for (genvar kind = 0; kind < ErrKinds; kind++) begin : g_count
+    logic [32:0] sum;
+    logic [31:0] expected_q;
+
+    assign sum = 33'(err_count_q[kind]) + 33'(step[kind]);
 
     always_ff @(posedge clk) begin
       expected_q <= sum[32] ? 32'hFFFF_FFFF : sum[31:0];

@@ -45,6 +45,8 @@
 `include "top_flush_done_pending_write.svh"
 `include "top_range_top_of_space.svh"
 `include "top_error_kinds_same_cycle.svh"
+`include "top_trk_error_burst.svh"
+`include "top_axi_error_lines_same_cycle.svh"
 `include "top_maint_status.svh"
 `include "top_maint_range_rules.svh"
 `include "top_maint_engine_order.svh"

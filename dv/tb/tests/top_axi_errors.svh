@@ -186,9 +186,9 @@ task automatic top_axi_errors();
   end
 
   // SLVERR on a B that memory answers at once with the B of another write.
-  // The slice drops BREADY while the error waits for the error log, so the
-  // second B waits at least two cycles. Both writes are bypassed WriteBacks,
-  // held until both are due and then answered in order.
+  // The error goes to the error log on its own line, so BREADY stays high
+  // and the second B is taken without waiting. Both writes are bypassed
+  // WriteBacks, held until both are due and then answered in order.
   begin
     nb_addr_t failing;
     nb_addr_t other;
@@ -231,8 +231,11 @@ task automatic top_axi_errors();
     wait fork;
     hold_counting = 1'b0;
     $display("BREADY after the SLVERR: %s", hold_text(HOLD_MEM_B));
-    tb_check(hold_transfers[HOLD_MEM_B] > 0,
-             "window not reached: no B waited two cycles on BREADY after the SLVERR");
+    tb_check(hold_cycles[HOLD_MEM_B] == 0,
+             $sformatf("B waited on BREADY after the SLVERR: %s", hold_text(HOLD_MEM_B)));
+    tb_check(mem_b_log.size() >= 2 && mem_b_log[$-1].resp == AXI_SLVERR &&
+             mem_b_log[$].resp == 2'b00 && mem_b_log[$].cycle == mem_b_log[$-1].cycle + 1,
+             "window not reached: the B pair was not taken in consecutive cycles, SLVERR first");
     u_l2.l2_set_partition(12, 4'd0);
     u_mem.mem_inject_write_error(line_of(failing), 1'b0);
     load_expect(13, failing, before_data[0][63:0], "line whose WriteBack got SLVERR in a B pair");

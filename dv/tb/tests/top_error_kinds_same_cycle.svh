@@ -5,7 +5,6 @@
 // trial checks the counters and the first-error record.
 
 localparam int KIND_PAIR_REGION = 27;
-localparam int KIND_PAIR_SOURCES = NB_BANKS + 9;
 localparam int KIND_PAIR_READ_LATENCY = 20;
 localparam int ERR_KIND_IO = 9;
 localparam int KIND_PAIR_ACK_TRK = 79;
@@ -61,7 +60,7 @@ end
 `ifdef NB_SLICE_BACKDOOR
 always @(negedge clk) begin
   if (rst_n && error_probe_on) begin
-    for (int source = 0; source < KIND_PAIR_SOURCES; source++) begin
+    for (int source = 0; source < $size(u_dut.u_regs.u_chk.source_valid); source++) begin
       if (u_dut.u_regs.u_chk.source_valid[source]) begin
         error_probe_t entry;
         entry.cycle  = cycle;

@@ -48,8 +48,8 @@ module tb_mem_port;
   nb_lb_rdata_t                   lb_mem_rdata;
   logic         [            5:0] reg_mem_rd_cap;
   logic         [            5:0] reg_mem_wr_cap;
-  logic                           mem_reg_err_valid;
-  nb_err_evt_t                    mem_reg_err;
+  logic                           mem_reg_err_valid[NB_MEM_ERR_SOURCES];
+  nb_err_evt_t                    mem_reg_err      [NB_MEM_ERR_SOURCES];
   logic                           slice_mem_awvalid;
   logic                           mem_slice_awready;
   logic         [NB_MEM_ID_W-1:0] slice_mem_awid;
@@ -304,6 +304,7 @@ module tb_mem_port;
   } err_expect_t;
 
   err_expect_t err_expect[$];
+  int          err_both_cycles = 0;
 
   // Statistics
   int unsigned reads_done = 0;
@@ -801,24 +802,32 @@ module tb_mem_port;
     end
   endtask
 
+  // Read errors come on line 0 and write errors on line 1
   task automatic monitor_errors();
-    if (mem_reg_err_valid) begin
-      automatic nb_line_addr_t line = mem_reg_err.line;
-      automatic int found = -1;
-      foreach (err_expect[i]) begin
-        if (found < 0 && err_expect[i].kind == mem_reg_err.kind && err_expect[i].line == line) begin
-          found = i;
+    if (mem_reg_err_valid[0] && mem_reg_err_valid[1]) err_both_cycles += 1;
+    for (int source = 0; source < NB_MEM_ERR_SOURCES; source++) begin
+      if (mem_reg_err_valid[source]) begin
+        automatic nb_line_addr_t line = mem_reg_err[source].line;
+        automatic nb_err_kind_e kind = mem_reg_err[source].kind;
+        automatic int found = -1;
+        if (kind != ((source == 0) ? NB_ERR_AXI_READ : NB_ERR_AXI_WRITE)) begin
+          fail($sformatf("error event %s on line %0d", kind.name(), source));
         end
-      end
-      if (found < 0) begin
-        fail($sformatf("unexpected error event %s line %h", mem_reg_err.kind.name(), line));
-      end else begin
-        err_expect.delete(found);
-      end
-      // An AXI error fills the line address alone
-      if (!mem_reg_err.addr_valid || mem_reg_err.bank != '0 || mem_reg_err.row != '0 ||
-          mem_reg_err.way != '0) begin
-        fail("error event fields other than the line address not zero");
+        foreach (err_expect[i]) begin
+          if (found < 0 && err_expect[i].kind == kind && err_expect[i].line == line) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected error event %s line %h", kind.name(), line));
+        end else begin
+          err_expect.delete(found);
+        end
+        // An AXI error fills the line address alone
+        if (!mem_reg_err[source].addr_valid || mem_reg_err[source].bank != '0 ||
+            mem_reg_err[source].row != '0 || mem_reg_err[source].way != '0) begin
+          fail("error event fields other than the line address not zero");
+        end
       end
     end
   endtask
@@ -1360,9 +1369,9 @@ module tb_mem_port;
     end
 
     $display(
-        "reads %0d, writes %0d, read errors %0d, write errors %0d, poisoned beats in %0d out %0d, ordered waits %0d, AWs taken after their first W beat %0d",
-        reads_done, writes_done, read_errors, write_errors, poison_reads, poison_writes,
-        ordered_waits, w_before_aw);
+        "reads %0d, writes %0d, read errors %0d, write errors %0d, cycles with both error lines %0d, poisoned beats in %0d out %0d, ordered waits %0d, AWs taken after their first W beat %0d",
+        reads_done, writes_done, read_errors, write_errors, err_both_cycles, poison_reads,
+        poison_writes, ordered_waits, w_before_aw);
     if (read_errors == 0 || write_errors == 0 || poison_reads == 0 || poison_writes == 0 ||
         ordered_waits == 0) begin
       fail("random traffic missed errors, poison or same-line ordering");

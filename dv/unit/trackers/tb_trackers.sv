@@ -104,8 +104,8 @@ module tb_trackers;
   logic                 slice_l2_snp_valid;
   logic                 l2_slice_snp_ready;
   nb_snp_msg_t          slice_l2_snp_msg;
-  logic                 trk_reg_err_valid;
-  nb_err_evt_t          trk_reg_err;
+  logic                 trk_reg_err_valid[NB_TRK_ERR_SOURCES];
+  nb_err_evt_t          trk_reg_err      [NB_TRK_ERR_SOURCES];
 
   nb_trackers u_dut (
       .clk                       (clk),
@@ -986,7 +986,8 @@ module tb_trackers;
     repeat (cycles) begin
       @(negedge clk);
       if (slice_l2_snp_valid || trk_egr_dat_valid || trk_egr_rsp_valid || trk_mem_rd_valid ||
-          trk_mem_wr_valid || trk_lb_copy_valid || trk_reg_err_valid) begin
+          trk_mem_wr_valid || trk_lb_copy_valid || trk_reg_err_valid[0] ||
+          trk_reg_err_valid[1]) begin
         tb_util::fail("a valid is high during reset");
       end
       for (int t = 0; t < NB_TRACKERS; t++)
@@ -1100,9 +1101,12 @@ module tb_trackers;
                     ));
     end
 
-    if (trk_reg_err_valid) begin
-      err_seen++;
-      if (trk_reg_err.kind != NB_ERR_PROTOCOL) tb_util::fail("error kind is not protocol");
+    for (int source = 0; source < NB_TRK_ERR_SOURCES; source++) begin
+      if (trk_reg_err_valid[source]) begin
+        err_seen++;
+        if (trk_reg_err[source].kind != NB_ERR_PROTOCOL)
+          tb_util::fail("error kind is not protocol");
+      end
     end
   endtask
 
