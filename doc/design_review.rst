@@ -13,7 +13,8 @@ from a reading of the RTL of the memory port and the I/O port, and row M1
 from a reading of the RTL of the modify step and the egress. Rows A1 and A2
 come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
 and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
-from a reading of the maintenance engine and the scrubber. A reading of the line
+from a reading of the maintenance engine and the scrubber. Rows E1 and E2
+come from a reading of every error source of the register block. A reading of the line
 buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
 ``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
 ``nb_ram_sp_staged``) found no fault. Each row
@@ -22,8 +23,8 @@ test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
 given is that of the last CI run (commit ``a7de39b``, see the README),
-except in rows MR2 to MR4, which give single runs of the named tests on the
-fixed RTL. A
+except in rows MR2 to MR4, E1 and E2, which give single runs of the named
+tests on the fixed RTL. A
 failing test stays in ``make test`` and is listed in
 ``dv/tests/cases/known_issues.txt``.
 
@@ -545,6 +546,43 @@ failing test stays in ``make test`` and is listed in
        finds the interrupt and ``RECLAIM_DONE`` of the ended walk, clears
        ``RECLAIM_DONE`` and starts a new walk. Its earlier failure was a
        testbench fault (see below).
+   * - E1
+     - The tracker file sends one protocol error per cycle to the register
+       block and keeps the rest in a count that saturates at seven, while a
+       CompAck and a snoop answer can both be wrong in every cycle. For
+       example, sixteen cycles each with an unexpected CompAck and an
+       unexpected one-flit snoop answer, taken together, raise
+       ``NB_ERR_PROTOCOL`` by 23 instead of 32. Stale messages presented
+       under a reset lose counts the same way once the walk ends.
+     - Minor
+     - ``nb_trk_errors`` has a registered line for CompAcks and one for
+       snoop answers, loaded in the cycle after the error, and the register
+       block counts both (as for rows A2 and P1). Nothing waits, so nothing
+       can be dropped. ``nb_regs_chk`` asserts that every counter rises by
+       exactly the reports of its kind in the cycle.
+     - ``top_trk_error_burst`` runs the example from an idle slice and again
+       from a reset, and fails unless the port logs show all sixteen pairs
+       taken together in sixteen consecutive cycles. Seeds 1 to 3 pass. On
+       the RTL before the fix seeds 1 to 3 fail with a rise of 23.
+   * - E2
+     - The memory port shares one line to the register block between AXI
+       read and write errors and takes turns, and each side holds one event
+       at a time. A failed R beat waits in the skid buffer while an earlier
+       read error is held, and BREADY stays low for up to four cycles after
+       a failed B. No count is lost, but errors of both kinds never reach
+       the register block in one cycle, and B is held back for the error
+       log.
+     - Minor
+     - The memory port has a line for R errors and one for B errors. Each
+       failed beat or B gets its line lookup in the next cycle and its event
+       in the cycle after, one per cycle, so nothing waits and BREADY is low
+       only in the first cycle after reset. ``nb_mem_port_chk`` asserts both
+       the BREADY rule and that a failed B shows on the B line three cycles
+       after its handshake.
+     - ``top_axi_error_lines_same_cycle`` sweeps a failed core read against
+       a failed B and fails unless both kinds reached the register block in
+       one cycle at least once. ``top_axi_errors`` fails if the B after a
+       failed B waits on BREADY. ``tb_mem_port`` passes on seeds 1 to 3.
 
 Testbench faults
 ================

@@ -281,9 +281,10 @@ with the reason beside them in ``top_tests.txt``. They are
 by the test), ``top_flush_traffic``, ``top_flush_under_traffic`` and
 ``top_r12_tag_ue_occupancy`` (a full flush empties the L2 models first),
 ``top_registers``, ``top_io_cap``, ``top_ingress_error_same_cycle``,
-``top_io_fixed_error_count``, ``top_reclaim_done_pending``,
-``top_maint_status``, ``top_maint_cap`` and ``top_maint_flush_order`` (no
-traffic of the L2 models, or none left at the end), and
+``top_io_fixed_error_count``, ``top_trk_error_burst``,
+``top_reclaim_done_pending``, ``top_maint_status``, ``top_maint_cap`` and
+``top_maint_flush_order`` (no traffic of the L2 models, or none left at the
+end), and
 ``top_flush_done_pending_write``, ``top_range_done_pending_write`` and
 ``top_range_top_of_space`` (their lines are written back or invalidated by
 the test). Note that in ``top_flush_under_traffic`` and
@@ -971,10 +972,10 @@ Errors
        Each is counted, raises its interrupt, fills the first-error record,
        and leaves memory with the line's older value or the reader with
        poison. Then two bypassed WriteBacks are held in memory until both
-       are due and answered at once, SLVERR first, so the second B waits
-       while the slice logs the error. Points ``cp_memory_write_error``,
-       ``cp_error_logged_axi_write``, ``cp_memory_read_error``,
-       ``cp_error_logged_axi_read`` and ``cp_mem_b_backpressure_held``
+       are due and answered in consecutive cycles, SLVERR first, and the
+       second B must be taken without waiting on BREADY. Points
+       ``cp_memory_write_error``, ``cp_error_logged_axi_write``,
+       ``cp_memory_read_error`` and ``cp_error_logged_axi_read``
    * - ``top_protocol_errors``
      - Every upstream protocol error of the error table, sent by the raw
        core beside twelve cores of checked traffic: REQs with each reserved
@@ -1002,6 +1003,19 @@ Errors
        the lower kind of two that reached it in one cycle. That cycle is read
        from the inputs of ``nb_regs_chk``, because the ports do not show it,
        and the test fails unless every pair met in one cycle at least once
+   * - ``top_trk_error_burst``
+     - Sixteen cycles in a row, each with an unexpected CompAck and an
+       unexpected one-flit snoop answer of core c taken together, from an
+       idle slice. Then the same sixteen pairs presented under a reset and
+       taken once the walk ends. ``NB_ERR_PROTOCOL`` must rise by 32 both
+       times, and the test fails unless the port logs show every pair in one
+       cycle and the sixteen cycles back to back (design review row E1)
+   * - ``top_axi_error_lines_same_cycle``
+     - A core read that memory fails with SLVERR beside the release of a
+       held B with SLVERR, swept over the offset between the two as in
+       ``top_error_kinds_same_cycle``. Both counters must move and the test
+       fails unless an AXI read and an AXI write error reached the register
+       block in one cycle at least once (design review row E2)
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
@@ -1071,7 +1085,7 @@ These tests hold the three that no other test held long.
        sixteen cores evict dirty lines through two ways per set at a write
        cap of eight. Reads, the write cap and the final memory image are
        checked. It also counts the cycles in which the slice held BREADY
-       low, which it does only after a B with an error (see
+       low, which it never does after the first cycle out of reset (see
        `Assertions in place of cover points`_)
    * - ``top_io_ar_backpressure``
      - Four I/O streams queue two-line reads at ``IO_CAP`` one while eight
@@ -1924,25 +1938,15 @@ to a copy of ``rtl/``, in a test that reaches it.
      - ``NoHitShift`` of ``nb_learn`` set to 9. ``tb_learn`` and
        ``tb_verdict`` on seed 1 both stop on "threshold shift above 8".
    * - ``nb_mem_port_chk``: BREADY is low only in the first cycle after
-       reset and in the four cycles after a B with an error response.
-     - The write side stops B while the error of a failed write waits for
-       the error log, which takes three cycles, and one more when a read
-       error is logged first. Nothing else holds B back.
+       reset. It replaces ``cp_mem_b_backpressure_held``.
+     - The write side takes a B in every cycle, and a failed B goes to the
+       error log on its own line without holding B back.
      - ``slice_mem_bready`` of ``nb_mem_wr`` dropped for a cycle after every
-       B, not only after an error. ``tb_mem_port`` on seed 1 stops on
-       "BREADY low with no write error waiting".
+       B. ``tb_mem_port`` on seed 1 stops on "BREADY low after the first
+       cycle out of reset".
 
-``cp_mem_b_backpressure_held`` stays a cover point, because it can be
-reached. The same assertion without the error window fails in
-``tb_mem_port`` on seed 1, whose memory model answers writes back to back
-with random errors, and a B presented in the cycle after an error B waits
-three cycles. At the top level the memory model presents a B only when its
-write falls due, and before the B pair below no test presented one in the
-cycles after an error B, while ``top_mem_b_backpressure`` has no errors and
-never sees BREADY low. ``top_axi_errors`` therefore holds two bypassed
-WriteBacks in memory until both are due and answers them in order, SLVERR
-first, and fails if the second B did not wait two cycles or more. On seed 1
-it waited three cycles and hit the point.
+``top_axi_errors`` still answers two bypassed WriteBacks in consecutive
+cycles, SLVERR first, and fails if the second B waited on BREADY.
 
 Mutants
 =======

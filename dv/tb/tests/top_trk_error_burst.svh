@@ -115,11 +115,12 @@ task automatic top_trk_error_burst();
   wait_cycles(20);
   trk_burst_check_handshakes(start, "burst after INIT_DONE");
   reg_read(NB_ERR_PROTOCOL_REG, count_after);
-  tb_check(count_after - count_before == 32'(2 * TRK_BURST_PAIRS), $sformatf(
-           "burst after INIT_DONE: NB_ERR_PROTOCOL rose by %0d, expected %0d",
-           count_after - count_before,
-           2 * TRK_BURST_PAIRS
-           ));
+  $display("burst after INIT_DONE: NB_ERR_PROTOCOL rose by %0d", count_after - count_before);
+  spec_check(count_after - count_before == 32'(2 * TRK_BURST_PAIRS), $sformatf(
+             "burst after INIT_DONE: NB_ERR_PROTOCOL rose by %0d, expected %0d",
+             count_after - count_before,
+             2 * TRK_BURST_PAIRS
+             ));
 
   // Stale messages presented under reset, which transfer once the walk ends.
   // The hold requests of both channels stay on through the reset.
@@ -138,10 +139,12 @@ task automatic top_trk_error_burst();
              "stale CompAck taken before the walk ended");
   trk_burst_check_handshakes(start, "burst after reset");
   reg_read(NB_ERR_PROTOCOL_REG, count_after);
-  tb_check(
+  $display("burst after reset: NB_ERR_PROTOCOL reads %0d", count_after);
+  spec_check(
       count_after == 32'(2 * TRK_BURST_PAIRS), $sformatf(
       "burst after reset: NB_ERR_PROTOCOL reads %0d, expected %0d", count_after, 2 * TRK_BURST_PAIRS
       ));
+  spec_verdict();
 endtask
 
 `NB_TOP_TEST(top_trk_error_burst)

@@ -239,12 +239,12 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants now run beside `make test`, and the whole run has not been timed since. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
 | Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
-| Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk, and `cp_mem_b_backpressure_held` only from the B pair of top_axi_errors (doc/verification.rst) |
+| Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, and `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk (doc/verification.rst) |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does, but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks their classification only against counts at the ports |
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. tb_maint, the unit testbench of the walks and their queue, checks the deferral and revisit of ways and SF sets at 16 sets. An early revisit may give way to the next sweep slot before it issues, and a squashed revisit stays queued instead of being repeated at once (doc/microarchitecture.rst), so the testbench counts these instead of failing on them |
 | I/O issue rate | The I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
-| First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle brings two tag or SF errors of different kinds into one cycle. top_error_kinds_same_cycle brings a data single-bit, AXI read, AXI write or protocol error into one cycle with a protocol or I/O error, in eight pairs, but sees that cycle only through the inputs of `nb_regs_chk`, because the ports do not show it. Errors reach the register block a different number of cycles after the transfers that carry them (in that test an R beat with an error 3 cycles after its handshake, a FIXED AR 1 cycle after its own), so an AXI R error and a FIXED AR taken in one cycle would record the I/O error, and the specification does not say which cycle counts. No test pairs a data double-bit, tag or SF error with an AXI, protocol or I/O error, and AXI read and write errors share one line to the register block, so they never meet in one cycle there. `nb_regs_chk` asserts the rule in every top-level test |
+| First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle brings two tag or SF errors of different kinds into one cycle. top_error_kinds_same_cycle brings a data single-bit, AXI read, AXI write or protocol error into one cycle with a protocol or I/O error, in eight pairs, but sees that cycle only through the inputs of `nb_regs_chk`, because the ports do not show it. Errors reach the register block a different number of cycles after the transfers that carry them (in that test an R beat with an error 3 cycles after its handshake, a FIXED AR 1 cycle after its own), so an AXI R error and a FIXED AR taken in one cycle would record the I/O error, and the specification does not say which cycle counts. No test pairs a data double-bit, tag or SF error with an AXI, protocol or I/O error. AXI read and write errors have lines of their own, and top_axi_error_lines_same_cycle brings them into one cycle there. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
 | SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
 | Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. |
