@@ -1321,7 +1321,7 @@ B, the tracker file one for CompAcks and one for snoop answers, the ingress
 one for each of REQ, WB and SNPRSP intake, and the I/O port one for AW, one
 for AR and one for the reserved atomics and WB classes of P4 plans. Each line
 is a flop loaded in the cycle of its error, or in the memory port two cycles
-after it (see below), so nothing waits and nothing is dropped. For example,
+after it (see Memory port), so nothing waits and nothing is dropped. For example,
 an unexpected CompAck and an unexpected snoop answer taken together in each
 of sixteen cycles give two events in each of the next sixteen cycles, and
 ``NB_ERR_PROTOCOL`` rises by 32.
