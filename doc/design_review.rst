@@ -581,8 +581,11 @@ failing test stays in ``make test`` and is listed in
        after its handshake.
      - ``top_axi_error_lines_same_cycle`` sweeps a failed core read against
        a failed B and fails unless both kinds reached the register block in
-       one cycle at least once. ``top_axi_errors`` fails if the B after a
-       failed B waits on BREADY. ``tb_mem_port`` passes on seeds 1 to 3.
+       one cycle at least once. Seeds 1 to 3 pass, each meeting at one offset
+       of 51. On the RTL before the fix seeds 1 to 3 fail with "window not
+       reached", with both counters right. ``top_axi_errors`` fails if the B
+       after a failed B waits on BREADY, and passes on seed 1.
+       ``tb_mem_port`` passes on seeds 1 to 3.
 
 Testbench faults
 ================
