@@ -562,8 +562,9 @@ failing test stays in ``make test`` and is listed in
        exactly the reports of its kind in the cycle.
      - ``top_trk_error_burst`` runs the example from an idle slice and again
        from a reset, and fails unless the port logs show all sixteen pairs
-       taken together in sixteen consecutive cycles. On the RTL before the
-       fix seeds 1 to 3 fail with a rise of 23. That run stopped at the
+       taken together in sixteen consecutive cycles. Seeds 1 to 3 pass,
+       with a rise of 32 both times. On the RTL before the fix seeds 1 to 3
+       fail with a rise of 23. That run stopped at the
        first count, so the reset form has not been run on that RTL.
    * - E2
      - The memory port shares one line to the register block between AXI
