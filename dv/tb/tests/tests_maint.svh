@@ -22,3 +22,4 @@
 `include "top_range_done_pending_write.svh"
 `include "top_reclaim_done_pending.svh"
 `include "top_damage_clear_behind.svh"
+`include "top_maint_clean_cross_wb.svh"
