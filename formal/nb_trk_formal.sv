@@ -539,7 +539,8 @@ module nb_trk_formal
     nb_trk_plan_t plan;
   } plan_row_t;
 
-  function automatic plan_row_t plan_row(nb_pipe_opcode_e op, logic [3:0] flow, logic [1:0] source,
+  function automatic plan_row_t plan_row(nb_pipe_opcode_e op, nb_pipe_opcode_e rec_op,
+                                         logic [3:0] flow, logic [1:0] source,
                                          nb_core_mask_t row_targets, nb_core_mask_t row_owner,
                                          logic fwd, nb_trk_t fwd_wbb);
     nb_trk_plan_t plan;
@@ -657,6 +658,20 @@ module nb_trk_formal
             plan.mem_write = 1'b1;
           end
           4'd2: ;
+          // Clean with an owner, which may answer from its eviction buffer
+          4'd3: begin
+            plan.snoop_targets      = row_owner;
+            plan.snoop_owner        = 1'b1;
+            plan.snoop_op           = NB_SNP_SHARED;
+            plan.data_pass_if_dirty = 1'b1;
+          end
+          // Clean-invalidate with an owner
+          4'd4: begin
+            plan.snoop_targets      = row_owner;
+            plan.snoop_owner        = 1'b1;
+            plan.snoop_op           = NB_SNP_INVALIDATE;
+            plan.mem_write_if_dirty = 1'b1;
+          end
           default: plan_ok = 1'b0;
         endcase
       end
@@ -684,9 +699,11 @@ module nb_trk_formal
         plan.rsp_op   = NB_RSP_WB_ACK;
       end
 
+      // The data pass of a line clean only writes memory
       NB_OP_DATA_WRITE: begin
         case (flow)
           4'd0: begin
+            plan_ok         = rec_op != NB_OP_MAINT_LINE;
             plan.bank_write = 1'b1;
             plan.own_llc    = 1'b1;
           end
@@ -702,9 +719,20 @@ module nb_trk_formal
     return '{ok: plan_ok, plan: plan};
   endfunction
 
+  // Record operation of the tracker at P4
+  nb_pipe_opcode_e p4_rec_op;
+
+  always_comb begin
+    p4_rec_op = NB_OP_READ_SHARED;
+    for (int t = 0; t < NT; t++) begin
+      if (p4_q.trk == nb_trk_t'(t)) p4_rec_op = u_dut.u_table.op_q[t];
+    end
+  end
+
   always_comb begin
     plan_row_t row;
-    row     = plan_row(p4_q.op, any_flow, any_source, targets, owner_mask, p4_q.fwd, p4_q.fwd_wbb);
+    row     = plan_row(p4_q.op, p4_rec_op, any_flow, any_source, targets, owner_mask, p4_q.fwd,
+                       p4_q.fwd_wbb);
     plan    = row.plan;
     plan_ok = row.ok;
   end
@@ -1532,12 +1560,12 @@ module nb_trk_formal
     end
   end
 
-  function automatic plan_row_t row_plan(life_row_t row);
+  function automatic plan_row_t row_plan(life_row_t row, nb_pipe_opcode_e rec_op);
     if (row.made) begin
       return '{ok: !row.back_inval || row.targets != '0,
                plan: victim_plan_of(row.back_inval, nb_core_mask_t'(row.targets))};
     end
-    return plan_row(row.op, row.flow, row.source, nb_core_mask_t'(row.targets),
+    return plan_row(row.op, rec_op, row.flow, row.source, nb_core_mask_t'(row.targets),
                     nb_core_mask_t'(1) << row.owner, row.fwd, '0);
   endfunction
 
@@ -1591,6 +1619,7 @@ module nb_trk_formal
       logic dwrite_open;
       logic later_flight;
       logic dwrite_any;
+      logic clean_line;
       logic pin_open;
       logic write_now;
       logic write_dirty;
@@ -1599,11 +1628,9 @@ module nb_trk_formal
       owner_open   = t < NB_MSHRS && u_dut.u_table.snoop_owner_q[t] && outstanding;
       dirty_open   = outstanding && u_dut.keep_data[t];
       cleanup_open = u_dut.u_table.cleanup_q[t] || (outstanding && !u_dut.u_table.snoop_inv_q[t]);
-      dwrite_open  = u_dut.u_table.dpass_need_q[t] ||
-                     (u_dut.u_table.dpass_cond_q[t] && (u_dut.u_table.dirty_q[t] || dirty_open));
       later_flight = planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] || u_dut.in_pipe[t] ||
                                       u_dut.u_table.retry_q[t]);
-      dwrite_any   = dwrite_open || (later_flight && u_dut.pass_op[t] == NB_OP_DATA_WRITE);
+      clean_line   = u_dut.u_table.op_q[t] == NB_OP_MAINT_LINE;
       pin_open     = is_wbb(nb_trk_t'(t)) && !succ_valid[t] && u_dut.u_table.drain_q[t];
       write_now    = (u_dut.u_table.wr_need_q[t] ||
                       (u_dut.u_table.wr_cond_q[t] && u_dut.u_table.dirty_q[t])) &&
@@ -1613,6 +1640,12 @@ module nb_trk_formal
 
       for (int outcome = 0; outcome < 4; outcome++) begin
         nb_trk_flow_pkg::nb_life_t ahead;
+        // An owner that answers without data brings no dirty data
+        dwrite_open = u_dut.u_table.dpass_need_q[t] ||
+                      (u_dut.u_table.dpass_cond_q[t] &&
+                       (u_dut.u_table.dirty_q[t] ||
+                        (dirty_open && !(owner_open && outcome[0] == 1'b0))));
+        dwrite_any  = dwrite_open || (later_flight && u_dut.pass_op[t] == NB_OP_DATA_WRITE);
         ahead = life_q[t];
         if (u_dut.u_table.rd_need_q[t] && !u_dut.u_table.rd_issued_q[t]) begin
           ahead = nb_trk_flow_pkg::nb_life_add(ahead, after, nb_trk_flow_pkg::NB_STAGE_MEM_READ);
@@ -1645,7 +1678,7 @@ module nb_trk_formal
         if (cleanup_open) ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b0, StageLater);
         if (dwrite_open) ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b0, StageLater);
         if (dwrite_any) begin
-          ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b1, outcome[1] ?
+          ahead = nb_trk_flow_pkg::nb_life_add(ahead, 1'b1, outcome[1] || clean_line ?
                                                nb_trk_flow_pkg::NB_STAGE_MEM_WRITE :
                                                nb_trk_flow_pkg::NB_STAGE_OWED);
           if (is_wbb(nb_trk_t'(t)) && !succ_valid[t]) begin
@@ -1681,7 +1714,7 @@ module nb_trk_formal
       after_now[t]  = life_q[t][0][StageLater] != '0;
       snoop_open[t] = u_dut.u_snoop.left_q[t] != '0 || u_dut.u_table.snp_wait_q[t] != '0;
       row_now[t]    = row_q[t][after_now[t]];
-      plan_now[t]   = row_plan(row_now[t]).plan;
+      plan_now[t]   = row_plan(row_now[t], u_dut.u_table.op_q[t]).plan;
     end
   end
 
@@ -1722,15 +1755,15 @@ module nb_trk_formal
         life_write_cond : assert (!u_dut.u_table.wr_cond_q[t] || u_dut.u_table.drain_cond_q[t]);
         life_read_issued : assert (!u_dut.u_table.rd_issued_q[t] || u_dut.u_table.rd_need_q[t]);
         life_modify_issued : assert (!u_dut.u_table.mod_issued_q[t] || u_dut.u_table.mod_need_q[t]);
-        life_row_first : assert (!planned_q[t] || row_plan(row_q[t][0]).ok);
-        life_row_later : assert (life_q[t][0][StageLater] == '0 || row_plan(row_q[t][1]).ok);
+        life_row_first : assert (!planned_q[t] || row_plan(row_q[t][0], u_dut.u_table.op_q[t]).ok);
+        life_row_later : assert (life_q[t][0][StageLater] == '0 || row_plan(row_q[t][1], u_dut.u_table.op_q[t]).ok);
         life_first_half : assert (!planned_q[t] ||
-                                  life_allowed(life_q[t], 1'b0, row_plan(row_q[t][0]).plan,
+                                  life_allowed(life_q[t], 1'b0, row_plan(row_q[t][0], u_dut.u_table.op_q[t]).plan,
                                                t < NB_MSHRS,
                                                is_wbb(nb_trk_t'(t)) && !row_q[t][0].made &&
                                                row_q[t][0].op == NB_OP_WRITE_BACK));
         life_later_half : assert (life_q[t][0][StageLater] == '0 ||
-                                  life_allowed(life_q[t], 1'b1, row_plan(row_q[t][1]).plan,
+                                  life_allowed(life_q[t], 1'b1, row_plan(row_q[t][1], u_dut.u_table.op_q[t]).plan,
                                                t < NB_MSHRS, 1'b0));
         life_flag_read : assert (!planned_q[t] || !(u_dut.u_table.rd_need_q[t] && !(plan_now[t].mem_read || plan_now[t].snoop_owner)));
         life_flag_copy : assert (!planned_q[t] || !(u_dut.u_table.copy_need_q[t] && !plan_now[t].fwd_valid));
@@ -1745,7 +1778,8 @@ module nb_trk_formal
         life_flag_snoop_inv : assert (!planned_q[t] || !(snoop_open[t] && u_dut.u_table.snoop_inv_q[t] && plan_now[t].snoop_op != NB_SNP_INVALIDATE));
         life_flag_drain : assert (!planned_q[t] || !(u_dut.u_table.drain_q[t] && !(plan_now[t].mem_write || plan_now[t].bank_write)));
         life_flag_dpass : assert (!planned_q[t] || !(u_dut.u_table.dpass_need_q[t] && !plan_now[t].data_pass));
-        life_flag_dpass_cond : assert (!planned_q[t] || !(u_dut.u_table.dpass_cond_q[t] && !plan_now[t].data_pass_if_dirty));
+        life_flag_dpass_cond : assert (!planned_q[t] || !(u_dut.u_table.dpass_cond_q[t] && !plan_now[t].data_pass_if_dirty &&
+                                                          !row_plan(row_q[t][0], u_dut.u_table.op_q[t]).plan.data_pass_if_dirty));
         life_flag_hit : assert (!planned_q[t] || !(u_dut.u_table.dat_by_hit_q[t] && !plan_now[t].dat_by_hit));
         life_owner_read : assert (!(u_dut.u_table.snoop_owner_q[t] &&
                                     (life_q[t][after_now[t]][nb_trk_flow_pkg::NB_STAGE_MEM_READ] != '0 ||
@@ -1759,8 +1793,10 @@ module nb_trk_formal
         life_snoop_apart : assert ((u_dut.u_snoop.left_q[t] & u_dut.u_table.snp_wait_q[t]) == '0);
         life_flight_quiet : assert (!(planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] ||
                                                        u_dut.in_pipe[t] || u_dut.u_table.retry_q[t])) ||
-                                    !(u_dut.u_table.dpass_need_q[t] || u_dut.u_table.dpass_cond_q[t] ||
-                                      u_dut.u_table.cleanup_q[t]));
+                                    (!u_dut.u_table.cleanup_q[t] &&
+                                     (u_dut.pass_op[t] == NB_OP_CLEANUP ||
+                                      !(u_dut.u_table.dpass_need_q[t] ||
+                                        u_dut.u_table.dpass_cond_q[t]))));
         life_spare : assert (!u_dut.spare[t] || (!planned_q[t] && life_q[t] == '0));
         life_pin_linked : assert (!u_dut.busy[t] || !life_pinned(life_q[t]) || succ_valid[t]);
         life_later_op : assert (!(planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] ||
@@ -1798,9 +1834,24 @@ module nb_trk_formal
   localparam int unsigned CostPinned   = 3 + CostMemRead + 1;
   localparam int unsigned CostRetire   = 2 * HoldMax + RetireMax + 1;
 
-  // The longest flow of trk_sum, an atomic whose owner answers without data
-  localparam int unsigned FlowMax = CostFirst + CostSnoops + CostMemRead + CostModify +
-                                    CostDatAck + CostLater + CostMemWrite + CostRetire;
+  // The longest flow of trk_sum at these prices, in the order of nb_stage_e
+  localparam nb_trk_flow_pkg::nb_stage_price_t StagePrice = '{
+      0,
+      CostFirst,
+      CostSnoops,
+      CostMemRead,
+      CostModify,
+      CostDatAck,
+      CostRsp,
+      CostRspAck,
+      CostMemWrite,
+      CostOwed,
+      2 * CostOwed,
+      CostLater,
+      CostPinned,
+      CostRetire
+  };
+  localparam int unsigned FlowMax = nb_trk_flow_pkg::nb_flow_max(StagePrice);
 
   logic [AgeW-1:0] budget_q [NT];
   logic            planned_once_q[NT];

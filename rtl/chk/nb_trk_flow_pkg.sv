@@ -22,7 +22,7 @@ package nb_trk_flow_pkg;
   } nb_stage_e;
 
   localparam int unsigned NB_STAGES = 14;
-  localparam int unsigned NB_FLOWS = 23;
+  localparam int unsigned NB_FLOWS = 24;
   localparam int unsigned NB_FLOW_LEN = 10;
 
   typedef nb_stage_e nb_flow_t[NB_FLOW_LEN];
@@ -30,7 +30,7 @@ package nb_trk_flow_pkg;
 
   // Each flow lists its stages in their longest order. A later pass (cleanup
   // or data pass) replaces the plan, so the stages after it belong to the
-  // plan it brings.
+  // plan it brings. A cleanup pass always goes before a data pass.
   localparam nb_flow_table_t NB_FLOW_TABLE = '{
     // ReadShared hit: DAT from the bank, CompAck
     '{NB_STAGE_FIRST, NB_STAGE_HIT_ACK, NB_STAGE_RETIRE, NB_STAGE_NONE, NB_STAGE_NONE,
@@ -100,12 +100,31 @@ package nb_trk_flow_pkg;
       NB_STAGE_RETIRE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE},
     // Back-invalidation with dirty data, into the LLC, pinned
     '{NB_STAGE_SNOOPS, NB_STAGE_LATER, NB_STAGE_OWED, NB_STAGE_PINNED, NB_STAGE_RETIRE,
-      NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE}
+      NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE},
+    // Range clean whose owner answers dirty from its eviction buffer: cleanup
+    // pass, then the data pass to memory
+    '{NB_STAGE_FIRST, NB_STAGE_SNOOPS, NB_STAGE_LATER, NB_STAGE_LATER, NB_STAGE_MEM_WRITE,
+      NB_STAGE_RETIRE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE, NB_STAGE_NONE}
   };
 
+  // Longest flow at the given price of each stage
+  typedef int unsigned nb_stage_price_t[NB_STAGES];
+
+  function automatic int unsigned nb_flow_max(nb_stage_price_t price);
+    int unsigned longest;
+    longest = 0;
+    for (int f = 0; f < NB_FLOWS; f++) begin
+      int unsigned sum;
+      sum = 0;
+      for (int s = 0; s < NB_FLOW_LEN; s++) sum += price[NB_FLOW_TABLE[f][s]];
+      if (sum > longest) longest = sum;
+    end
+    return longest;
+  endfunction
+
   // Stages a life has entered, counted up to three, before [0] and after [1]
-  // its later pass. The number of later passes is kept in the LATER slot of
-  // the first half.
+  // its first later pass. The number of later passes is kept in the LATER
+  // slot of the first half.
   typedef logic [1:0][NB_STAGES-1:0][1:0] nb_life_t;
   typedef nb_life_t [NB_FLOWS-1:0] nb_life_table_t;
 

@@ -223,8 +223,25 @@ module nb_trk_props_chk
   localparam int unsigned CostLater    = GrantMax + 4;
   localparam int unsigned CostPinned   = 3 + CostMemRead + 1;
   localparam int unsigned CostRetire   = 2 * (NB_TRACKERS - 1) + NB_MSHRS - 1 + 1;
-  localparam int unsigned FlowMax      = CostFirst + CostSnoops + CostMemRead + CostModify +
-                                         CostDatAck + CostLater + CostMemWrite + CostRetire;
+
+  // Prices in the order of nb_stage_e
+  localparam nb_trk_flow_pkg::nb_stage_price_t StagePrice = '{
+      0,
+      CostFirst,
+      CostSnoops,
+      CostMemRead,
+      CostModify,
+      CostDatAck,
+      CostRsp,
+      CostRspAck,
+      CostMemWrite,
+      CostOwed,
+      2 * CostOwed,
+      CostLater,
+      CostPinned,
+      CostRetire
+  };
+  localparam int unsigned FlowMax = nb_trk_flow_pkg::nb_flow_max(StagePrice);
 
   localparam int unsigned BudgetW = $clog2(2 * FlowMax + 1);
 
