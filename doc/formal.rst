@@ -251,7 +251,9 @@ following rules.
   that the tail can forward.
 * P4 follows three cycles after P1 and gives the pass's tracker a plan from
   the decisions-by-flow table of the microarchitecture, chosen freely among
-  the rows that fit the operation. A spare WBB becomes a dirty LLC victim or
+  the rows that fit the operation. A line clean or clean-invalidate may
+  snoop an owner, and the data pass of a line clean only writes memory, as
+  in the RTL. A spare WBB becomes a dirty LLC victim or
   a back-invalidation of another line in the same set, or is freed. A victim
   line never has a tracker that owns its LLC way, and a back-invalidated line
   never has a live tracker, because such ways are busy.
@@ -364,10 +366,10 @@ stage had a proved bound, mainly because the slots and the SNP channel can
 make a tracker wait for every other tracker.
 
 ``trk_sum`` checks this sum with a tool. Its harness walks one tracker's life
-along each of 23 flows of the decision table, as the stages of the table
+along each of the 24 flows of the decision table, as the stages of the table
 above, and each stage as its steps. The flows are kept in
-``rtl/chk/nb_trk_flow_pkg.sv``, which ``trk_life`` and its simulation checker
-read too. A step takes from one cycle up to its
+``rtl/chk/nb_trk_flow_pkg.sv``, which ``trk_life``, ``trk_flow`` and the
+simulation checkers read too. A step takes from one cycle up to its
 bound, and the bound is assumed in the same words as the proof it comes from
 (``SNP_MAX``, ``SLOT_MSHR_MAX``, ``SLOT_ALL_MAX`` and ``RETIRE_MAX`` of
 ``trk_stage``, the hold limit that ``trk_line_pdr`` proves, ``RESP_MAX``
@@ -375,14 +377,7 @@ and ``GRANT_MAX`` of the fair environment). It asserts that the life ends within
 ``LIFE_MAX``, and that the cycles spent so far are at most the bounds of the
 steps already taken plus the age of the current step, which makes the bound
 inductive. With ``LIFE_MAX`` set to 150 it still proves, and with 149 it does
-not, so the longest flow is exactly the 149 cycles above. Five of the flows
-were added when ``trk_life`` found lives that no earlier flow covered: an
-atomic or I/O write gathered from memory and placed in the LLC by its data
-pass (129 cycles), one that hits the LLC and writes memory by its data pass
-(137), an I/O read from an owner that answers without data (101), a
-WriteBack into the LLC that a read forwards from (60), and a
-back-invalidation into the LLC that a read forwards from (101). All are
-shorter than the longest flow.
+not, so the longest flow is exactly the 149 cycles above.
 
 ``trk_flow`` ties the sum to the tracker file. It runs the tracker harness
 with the chain invariants assumed and prices every stage that a tracker
@@ -408,6 +403,86 @@ sharers prices 4 + 41 + 16 + 20 + 8 = 89. An extra stage that no flow of
 ``cleanup_after_invalidate``, an I/O write that snoops, reads memory, merges,
 makes a cleanup pass after its SnpInvalidate, then its data pass and its
 memory write prices 129 + 28 = 157, and the bounded run finds it at step 25.
+
+Flows of the decision table
+---------------------------
+
+The flows are read off the decision table of the microarchitecture, one plan
+at a time, with every answer that the snooped cores may give. The answers
+matter because an L2 may answer from its eviction buffer (L2 obligation 4).
+It then answers with ``final_shared`` clear, with data when the line was E
+or M and without data when it was S. Two kinds of later pass exist:
+
+* a cleanup pass, which follows a SnpShared answered with ``final_shared``
+  clear and removes that core from presence;
+* a data pass, which the plan asks for (``data_pass``) or asks for when the
+  snoop data came dirty (``data_pass_if_dirty``).
+
+A tracker that owes both runs the cleanup pass first, because the tracker
+table starts a data pass only once no cleanup is pending. So a life has at
+most two later passes. A retried pass is not a later pass of its own, since
+the pass after the retry repeats it. The table below lists every plan that
+snoops, with the answers that lead to different stages, and the flow that
+covers each life. A flow covers a life when the life enters no stage more
+often, and on no other side of its first later pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 30 32
+
+   * - Plan
+     - Snoop
+     - Answers and what follows
+     - Flow
+   * - ReadShared, owner
+     - SnpShared
+     - dirty data: DAT, memory write, and a cleanup pass when
+       ``final_shared`` is clear. Clean data: DAT, maybe a cleanup pass. No
+       data: memory read, DAT, maybe a cleanup pass
+     - ReadShared from a dirty owner, ReadShared from an owner that answers
+       without data (125 and 117 cycles)
+   * - I/O read, owner
+     - SnpShared
+     - as the ReadShared, with the I/O port's read of the buffer in place of
+       the DAT
+     - I/O read from a dirty owner, I/O read from an owner that answers
+       without data (109 and 101)
+   * - Range clean, owner
+     - SnpShared
+     - dirty data: a data pass that writes memory, after a cleanup pass when
+       ``final_shared`` is clear. Clean data: maybe a cleanup pass. No data:
+       a memory read (the owner's miss) and maybe a cleanup pass
+     - maintenance line operation with a dirty answer (105), range clean
+       whose owner answers dirty from its eviction buffer (133), ReadShared
+       from an owner that answers without data
+   * - ReadUnique, Upgrade
+     - SnpInvalidate
+     - no later pass. A ReadUnique takes the owner's data, or reads memory
+       or the bank without it
+     - ReadUnique miss (89), Upgrade (77)
+   * - Range clean-invalidate, flush SF walk
+     - SnpInvalidate
+     - no later pass. An owner's dirty data is written to memory, and an
+       owner without data makes the tracker read memory. Without an owner a
+       dirty LLC copy is read and written to memory
+     - ReadShared from a dirty owner, ReadUnique miss, I/O read from a dirty
+       owner
+   * - Atomic, I/O write
+     - SnpInvalidate
+     - one data pass, which writes the LLC or memory
+     - the atomic and I/O write flows, the longest 149
+   * - Back-invalidation (WBB)
+     - SnpInvalidate
+     - a data pass when the data came dirty, into the LLC or to memory,
+       maybe pinned by a forwarding read
+     - the three back-invalidation flows, the longest 121
+
+Plans without snoops (hits, misses, forwards, WriteBack, EvictNotice, a
+dirty LLC victim, a line clean of a dirty LLC copy, a misaligned atomic)
+have no answer to vary and no later pass, and each has its own flow. Only the
+range clean with an owner can take both later passes. Its flow, a cleanup
+pass and then the data pass to memory, prices 4 + 41 + 28 + 28 + 24 + 8 =
+133 cycles, so the longest flow and ``LIFE_MAX`` = 160 stay as they are.
 
 Stages of a life
 ----------------
@@ -476,14 +551,15 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 88 s wall time (``make formal``)
+     - 20 s wall time (``make formal FORMAL_KNOWN=skip``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
-     - 116 s wall time (``make formal``), and 53 s on its own, with the line
+     - 28 s wall time (``make formal FORMAL_KNOWN=skip``), with the line
        rule, the retirement hold and every chain invariant asserted
    * - ``trk_line_pdr``
      - PASS, unbounded
-     - 1,477 s as ABC counts it (about 26 minutes of wall time on the
+     - Not run on the harness with the line clean rows with an owner. Before
+       them, 1,477 s as ABC counts it (about 26 minutes of wall time on the
        shared machine), with ``yosys-abc`` running ``fold; strash; orpos;
        pdr -v`` on the model that sby builds for the ``pdr`` task. sby also
        gives ``pdr`` its anytime schedule (``-l``). The same task run
@@ -498,26 +574,29 @@ Results
        after about 30 minutes.
    * - ``trk_stage``
      - PASS, unbounded
-     - 42 s wall time (``make formal``)
+     - 6 s wall time (``make formal FORMAL_KNOWN=skip``)
    * - ``trk_step``
      - PASS, k-induction
-     - 12 s wall time (``make formal``). Depth 6 lets the base case reach a
+     - 3 s wall time (``make formal FORMAL_KNOWN=skip``). Depth 6 lets the base case reach a
        CompAck from reset, so a planted fault fails the proof instead of
        leaving it undecided.
    * - ``trk_sum``
      - PASS, k-induction
-     - 66 s wall time (``make formal``) with 18 flows, 64 s run on its own
-       with the 23 flows of today. It still proves with ``LIFE_MAX`` = 150
-       (12 s) and does not with 149.
+     - 18 s wall time (``make formal FORMAL_KNOWN=skip``) with the 24 flows.
+       Run on its own, it still proves with ``LIFE_MAX`` = 150 (18 s) and
+       does not with 149, where induction fails on ``life_bound`` and sby
+       reports UNKNOWN (10 s).
    * - ``trk_life_bmc``
      - no failure in 20 steps from reset, bounded
-     - 119 s wall time, run on its own beside another proof, with every
-       ``life_*`` assertion and the chain invariants assumed. It is in the
-       CI set. An earlier form of the harness, with the record and the
-       first strengthening only, took 34 s.
+     - 90 s wall time (``make formal FORMAL_KNOWN=skip``), with every
+       ``life_*`` assertion and the chain invariants assumed. With the flow
+       table from before the range clean flow was added, the same harness
+       fails at step 7 (``life_ahead_b_bank`` and ``life_ahead_b_mem``, a
+       clean whose owner has not yet answered).
    * - ``trk_life``
      - not decided
-     - k-induction (``smtbmc yices``, depth 2) takes 1 to 4 minutes a run
+     - Not run on the harness with the line clean rows with an owner. Before
+       them, k-induction (``smtbmc yices``, depth 2) took 1 to 4 minutes a run
        and still finds a counterexample to induction. Each of the eleven
        runs that finished found one in a state that no run reaches, and each led to
        one more invariant, the last to ``life_flight_quiet``, which is not
@@ -526,7 +605,8 @@ Results
        stopped undecided after 37 minutes (frame 16). The proof is listed in ``formal/known_issues.txt``.
    * - ``trk_bound``
      - whole form not decided
-     - ``abc pdr`` stopped at its time limit without a result, with
+     - Not run on the present harness. Earlier, ``abc pdr`` stopped at its
+       time limit without a result, with
        ``LIFE_MAX`` = 128 after 900 s, with the earlier harness after 960 s,
        and with the chain invariants of ``trk_line`` assumed after 900 s
        (frame 21). The whole form is listed in ``formal/known_issues.txt`` and
@@ -544,34 +624,23 @@ Results
        promptly. Slower lives are not reached.
    * - ``trk_flow_pdr``
      - not decided
-     - ``abc pdr`` was stopped undecided after 2,400 s of wall time on the
-       shared machine, at frame 17.
+     - Not run on the present harness. Earlier, ``abc pdr`` was stopped
+       undecided after 2,400 s of wall time on the shared machine, at frame
+       17.
    * - ``lb_wait_slice``, ``lb_wait_unit``
      - PASS, unbounded
-     - 29 s and 32 s wall time (``make formal FORMAL_KNOWN=skip``, in a
-       run where the other proofs took 64 s in all). With each
+     - 29 s and 35 s wall time (``make formal FORMAL_KNOWN=skip``). With each
        bound one cycle lower (``WR_MSHR_MAX``, ``WR_WBB_MAX``,
        ``RD_MSHR_MAX``, ``RD_WBB_MAX``) ``pdr`` finds a counterexample, and
        the planted fault ``lb_dropped_snoop_writes`` fails
        ``lb_wait_slice``.
 
-The times above come from a run of ``make formal FORMAL_KNOWN=skip``, the
-form CI runs, on a machine shared with other jobs, with the harness as it is
-now. It took about 330 s in all, over the five minutes that CI aims at for
-this step. A run an hour earlier under lighter load, with all but the last
-few chain invariants, took about 165 s (``sf_holder`` 70 s, ``trk_line``
-55 s, ``trk_stage`` 14 s, ``trk_step`` 5 s, ``trk_sum`` 17 s). Before the
-chain invariants were added, the same 18 bounded steps of ``trk_line`` took
-216 s. We have not looked into why they now take less, and the machine load
-was not the same. The proofs that CI runs did not change when
-``trk_line_pdr`` and ``trk_flow`` were added, and a later run of ``make
-formal FORMAL_KNOWN=skip``, with a load average of about 22 on the eight
-cores, took 664 s (``sf_holder`` 150 s, ``trk_line`` 265 s, ``trk_stage``
-107 s, ``trk_step`` 29 s, ``trk_sum`` 113 s) and skipped the four listed
-proofs. In the CI run on ``8a7c780`` the step took 82 s (``sf_holder``
-22 s, ``trk_line`` 26 s, ``trk_stage`` 11 s, ``trk_step`` 4 s, ``trk_sum``
-19 s), and in the last CI run, on ``89314dc``, it took 106 s (see the README). The
-harnesses and ``formal/`` have not changed since ``8a7c780``.
+The times of the CI set above come from one run of ``make formal
+FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
+other jobs (load average about 10), and took 229 s in all. The same proofs
+have taken from 82 s to 664 s under other loads. The proofs that
+``formal/known_issues.txt`` lists were not run on the present harness,
+except ``trk_flow``.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
@@ -710,13 +779,13 @@ applied only to a copy by ``make formal-faults``.
      - a snoop answer asks for a cleanup pass also after a SnpInvalidate
        (``nb_trk_table``)
      - ``trk_flow``
-     - FAIL as expected at step 25, 476 s
+     - FAIL as expected at step 25 (``flow_budget``), 85 s
    * - ``dat_sent_twice``
      - a DAT load does not mark the DAT as issued, so the DAT slot loads it
        again (``nb_trk_table``)
      - ``trk_life_bmc``
-     - FAIL as expected at step 9, 115 s. The first assertion to fail is
-       ``life_ahead_b_mem``, which sees the second DAT that the table will
+     - FAIL as expected at step 9, 75 s. The assertions that fail are the
+       four ``life_ahead_*``, which see the second DAT that the table will
        load before ``life_fits`` does
    * - ``lb_dropped_snoop_writes``
      - a snoop beat that no tracker keeps is written when it gets its turn
