@@ -13,7 +13,8 @@ from a reading of the RTL of the memory port and the I/O port, and row M1
 from a reading of the RTL of the modify step and the egress. Rows A1 and A2
 come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
 and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
-from a reading of the maintenance engine and the scrubber. A reading of the line
+from a reading of the maintenance engine and the scrubber. Row CF1 comes
+from a bound checker that failed on legal input. A reading of the line
 buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
 ``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
 ``nb_ram_sp_staged``) found no fault. Each row
@@ -545,6 +546,35 @@ failing test stays in ``make test`` and is listed in
        finds the interrupt and ``RECLAIM_DONE`` of the ended walk, clears
        ``RECLAIM_DONE`` and starts a new walk. Its earlier failure was a
        testbench fault (see below).
+   * - CF1
+     - Core 8 holds line L in M and queues a WriteBack of L. A range clean of
+       L takes effect first, and its SnpShared finds L in core 8's eviction
+       buffer, so core 8 answers with dirty data and ``final_shared`` clear.
+       The clean's MSHR then makes a cleanup pass and a data pass to memory.
+       No flow of ``NB_FLOW_TABLE`` had two later passes, so ``a_life_fits``
+       of ``nb_trk_life_chk`` stopped the run, although memory, the WbAck
+       and later reads were right. The completion bound was priced from the
+       same table, and the tracker harness of the proofs had no line clean
+       with an owner, so no proof could reach this life.
+     - Minor (a checker fault, the outcome at the ports is right)
+     - The flows were derived again from the decision table for every plan
+       that snoops and every answer, an eviction buffer's included
+       (doc/formal.rst, Flows of the decision table). The one missing life,
+       a cleanup pass and then the data pass (133 cycles at four trackers),
+       is added. The longest flow stays 149 cycles, so ``LIFE_MAX`` stays
+       160. ``a_flow_budget`` and ``trk_flow`` take their longest flow from
+       the table, and the tracker harness has the clean and clean-invalidate
+       rows with an owner.
+     - ``top_maint_clean_cross_wb`` (the WriteBack presented 0 to 12 cycles
+       after the command's APB write, eight rounds) failed on the RTL and
+       checkers before the fix, seed 1, with ``a_life_fits`` in its first round
+       (at 809 ns).
+       With the fix it passes at seeds 1 to 3, each with all eight rounds
+       crossing, and ``top_flows``, ``top_maint_smoke``,
+       ``top_maint_range_rules``, ``top_random_16core`` and ``top_amo_smoke``
+       (seed 1) pass with no assertion. ``trk_life_bmc`` on the new harness
+       with the old table fails at step 7, and with the new table finds no
+       failure in 20 steps (``make formal FORMAL_KNOWN=skip``).
 
 Testbench faults
 ================

@@ -617,8 +617,10 @@ Results
        ``trk_flow`` ties the stages to the tracker file.
    * - ``trk_flow``
      - no failure in 30 steps from reset, bounded
-     - 1,272 s of ``abc bmc3`` on the shared machine, so it is listed in
-       ``formal/known_issues.txt`` for its run time. The trace of the
+     - 298 s of ``abc bmc3`` on the shared machine (sby on the ``bmc``
+       task, as ``formal/run.sh`` starts it). It is listed in
+       ``formal/known_issues.txt`` for its run time, from an earlier run of
+       1,272 s. The trace of the
        planted fault shows the whole life of an I/O write, with both of its
        later passes, within 25 steps, but only because every answer comes
        promptly. Slower lives are not reached.
@@ -640,7 +642,7 @@ FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
 other jobs (load average about 10), and took 229 s in all. The same proofs
 have taken from 82 s to 664 s under other loads. The proofs that
 ``formal/known_issues.txt`` lists were not run on the present harness,
-except ``trk_flow``.
+except ``trk_flow``, which was run on its own.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
@@ -721,7 +723,13 @@ memory model and backpressure are not the fair environment of the proof.
 ``top_io_stash_modified``, ``top_io_read_vs_read_unique``, ``top_amo_ops``,
 ``top_amo_upgrade_race``, seed 1), from a ``tb_top`` built with assertions on at ``LLC_SETS`` = 256.
 Every test passed and the assertion did not
-fire. We have not yet seen it fire in simulation on a planted fault.
+fire. It does fire on a flow table that lacks a legal life.
+``top_maint_clean_cross_wb`` runs a range clean whose SnpShared finds the
+line in the owner's eviction buffer, and with the table from before the
+range clean flow was added the run stops on ``a_life_fits`` at the clean's
+data pass. With the present table it passes at seeds 1 to 3, and
+``top_flows``, ``top_maint_smoke``, ``top_maint_range_rules``,
+``top_random_16core`` and ``top_amo_smoke`` (seed 1) pass with no assertion.
 
 ``a_flow_budget`` was first run in 35 top-level tests chosen for the
 tracker flows, from a ``tb_top`` built with the flags of ``make test``. No
