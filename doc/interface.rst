@@ -1092,7 +1092,7 @@ for ready. Ready may rise before valid or after it.
    * - WB
      - The slice may hold ``slice_l2_wb_ready`` low, for example while fewer
        than five WBBs are free. WB acceptance does not wait for any L2
-       action other than SNPRSP and ACK transfers.
+       action other than SNPRSP, ACK and RSP transfers.
    * - SNPRSP, ACK
      - Once the initialization walk is done, the slice takes every ACK in
        the cycle it is presented, and every SNPRSP beat within 8 cycles of
@@ -1531,7 +1531,8 @@ way of the line's SF set in the same pass. The way is chosen as follows.
    tracker retires.
 
 Each bank has its own pointer, zero after reset. The new entry is written with
-``nru`` set. A read that finds an SF entry also sets its ``nru`` bit. When
+``nru`` set. A ReadShared, ReadUnique or Upgrade that finds an SF entry also
+sets its ``nru`` bit. I/O reads do not. When
 setting an ``nru`` bit would leave all twelve bits of the set at one, every
 other bit of the set is cleared instead. Other updates leave ``nru`` bits
 alone.
@@ -2516,6 +2517,11 @@ of two errors whose transfers are fewer than eight cycles apart, software
 must expect either one in the record. A corrupted damaged-mark copy is outvoted and
 is not an error.
 
+An error taken in the cycle in which ``CLEAR_COUNTS`` completes is not
+counted, and one taken in the cycle in which ``CLEAR_FIRST`` completes is not
+recorded. A W1C of ``NB_IRQ_STATUS`` leaves set the bit of an event of that
+cycle.
+
 Registers
 =========
 
@@ -2640,7 +2646,8 @@ General block
      - The initialization walk has ended
    * - 1
      - ``FLUSH_BUSY``
-     - A full flush is running
+     - A full flush is accepted and not done, also while it waits for a
+       reclaim walk
    * - 2
      - ``FLUSH_DONE``
      - The last full flush is done. Cleared when a flush is accepted.
@@ -2721,12 +2728,14 @@ Learning block
      - ``NB_VERDICT_LO``
      - RO
      - 0
-     - Verdict vector bits [31:0], as on ``slice_l2_verdict``
+     - Verdict vector bits [31:0], equal to ``slice_l2_verdict`` in every
+       cycle
    * - 0x108
      - ``NB_VERDICT_HI``
      - RO
      - 0
-     - Verdict vector bits [63:32]
+     - Verdict vector bits [63:32], equal to ``slice_l2_verdict`` in every
+       cycle
    * - 0x10C
      - ``NB_VERDICT_COUNT``
      - RO

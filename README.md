@@ -246,5 +246,5 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle brings two tag or SF errors of different kinds into one cycle. top_error_kinds_same_cycle brings a data single-bit, AXI read, AXI write or protocol error into one cycle with a protocol or I/O error, in eight pairs, but sees that cycle only through the inputs of `nb_regs_chk`, because the ports do not show it. Errors reach the register block a different number of cycles after the transfers that carry them (in that test an R beat with an error 3 cycles after its handshake, a FIXED AR 1 cycle after its own), so an AXI R error and a FIXED AR taken in one cycle would record the I/O error, and the specification does not say which cycle counts. No test pairs a data double-bit, tag or SF error with an AXI, protocol or I/O error, and AXI read and write errors share one line to the register block, so they never meet in one cycle there. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
-| SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
+| SF inclusion check | The four tests that inject SF double-bit errors skip it, top_amo_sf_mark_hit to mark the SF set that its atomic meets. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
 | Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. |
