@@ -44,6 +44,101 @@ if [ "${1:-}" = --data-current ]; then
   exit 1
 fi
 
+# Test list: unit tests first, then every line of the top-level list
+units=()
+for list in dv/unit/*/files.f; do
+  [ -e "$list" ] || continue
+  units+=("$(basename "$(dirname "$list")")")
+done
+names=()
+binaries=()
+programs=()
+arguments=()
+for unit in "${units[@]}"; do
+  names+=("tb_$unit")
+  binaries+=("unit_$unit")
+  programs+=("$BUILD/unit_$unit/Vtb_$unit")
+  arguments+=("+seed=1 +verilator+seed+1 +verilator+rand+reset+2")
+done
+while read -r name seed extra; do
+  case $name in ''|\#*) continue ;; esac
+  names+=("$name:$seed")
+  binaries+=("top")
+  programs+=("$BUILD/top/Vtb_top")
+  arguments+=("+test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra")
+done < "$TOP_LIST"
+
+# Known issues, one line per seed: "name:seed | failure text | reason". A
+# unit testbench runs on seed 1 only, so it is listed as tb_<unit>:1.
+declare -A known_text=()
+declare -A known_reason=()
+trim() {
+  local text=$1
+  text=${text#"${text%%[![:space:]]*}"}
+  printf '%s' "${text%"${text##*[![:space:]]}"}"
+}
+read_known() {
+  local number=0 line entry text reason
+  [ -e "$KNOWN" ] || return 0
+  while IFS= read -r line || [ -n "$line" ]; do
+    number=$((number + 1))
+    case $line in '' | \#*) continue ;; esac
+    IFS='|' read -r entry text reason <<< "$line"
+    entry=$(trim "$entry")
+    text=$(trim "$text")
+    reason=$(trim "$reason")
+    if [[ ! $entry =~ ^[A-Za-z0-9_]+:[0-9]+$ ]] || [ -z "$text" ] || [ -z "$reason" ]; then
+      echo "$KNOWN:$number: expected 'name:seed | failure text | reason'"
+      return 1
+    fi
+    if [ -n "${known_text[$entry]:-}" ]; then
+      echo "$KNOWN:$number: $entry is listed twice"
+      return 1
+    fi
+    known_text[$entry]=$text
+    known_reason[$entry]=$reason
+  done < "$KNOWN"
+}
+
+# A listed test is a known failure only when its first failure is a TEST
+# FAILED line holding the listed text. Any other failure counts.
+report() {
+  local passed=0 failed=0 i name key result listed text
+  local -A seen=()
+  for i in "${!names[@]}"; do
+    name=${names[$i]}
+    key=${name//[:\/]/_}
+    listed=$name
+    [[ $listed == *:* ]] || listed=$listed:1
+    seen[$listed]=1
+    text=${known_text[$listed]:-}
+    result=$(cat "$BUILD/results/$key" 2>/dev/null || echo "FAIL no result")
+    if [ "$result" = PASS ]; then
+      passed=$((passed + 1))
+      echo "PASS       $name"
+      [ -n "$text" ] && echo "NOTE!!     $name now passes but is listed in $KNOWN (${known_reason[$listed]}): take it off the list"
+    elif [ -n "$text" ] && [[ $result == "FAIL TEST FAILED"* && $result == *"$text"* ]]; then
+      echo "KNOWN-FAIL $name: ${result#FAIL } (known issue: ${known_reason[$listed]})"
+    else
+      failed=$((failed + 1))
+      echo "FAIL       $name: ${result#FAIL }"
+      [ -n "$text" ] && echo "           $name is listed in $KNOWN only for a failure with '$text'"
+    fi
+  done
+  for listed in "${!known_text[@]}"; do
+    [ -n "${seen[$listed]:-}" ] || echo "NOTE!!     $listed is listed in $KNOWN but is not in this run"
+  done
+  echo "tests done after ${SECONDS}s"
+  echo "$passed passed, $failed failed"
+  [ $failed -eq 0 ]
+}
+
+read_known || exit 1
+if [ "${1:-}" = --report ]; then
+  report
+  exit
+fi
+
 mkdir -p "$BUILD/logs" "$BUILD/results" "$BUILD/data"
 rm -f "$BUILD"/results/* "$BUILD"/data/* "$BUILD/logs/run_times.txt"
 digest=$(sources_digest)
@@ -83,10 +178,17 @@ run() {  # name key binary args...
     echo PASS > "$BUILD/results/$key"
     return
   fi
-  reason=$(grep -m 1 '^TEST FAILED' "$log")
-  [ -z "$reason" ] && [ $status -eq 124 ] && reason="time-out after ${TEST_TIMEOUT}s"
-  [ -z "$reason" ] && [ $status -eq 152 ] && reason="CPU limit of ${TEST_CPU_LIMIT}s reached"
-  [ -z "$reason" ] && reason=$(grep -m 1 '%Error' "$log")
+  # The reason is the first failure in the log, so that an assertion that
+  # fires before the testbench gives up is not hidden behind its message. A
+  # limit or a signal goes first, because it is not the test's own verdict.
+  reason=$(grep -m 1 -E '^TEST FAILED|%Error|%Fatal' "$log")
+  if [ $status -eq 124 ]; then
+    reason="time-out after ${TEST_TIMEOUT}s${reason:+, after $reason}"
+  elif [ $status -eq 152 ]; then
+    reason="CPU limit of ${TEST_CPU_LIMIT}s reached${reason:+, after $reason}"
+  elif [ $status -gt 128 ]; then
+    reason="killed by signal $((status - 128))${reason:+, after $reason}"
+  fi
   [ -z "$reason" ] && reason="exit status $status without TEST PASSED"
   echo "FAIL $reason" > "$BUILD/results/$key"
 }
@@ -102,11 +204,6 @@ top_pid=$!
 
 # Unit builds run beside it at the same priority. At a lower one they were
 # starved by the top-level tests and finished last, holding up the run.
-units=()
-for list in dv/unit/*/files.f; do
-  [ -e "$list" ] || continue
-  units+=("$(basename "$(dirname "$list")")")
-done
 (
   for unit in "${units[@]}"; do
     while [ "$(jobs -rp | wc -l)" -ge "$BUILD_JOBS" ]; do wait -n; done
@@ -115,25 +212,6 @@ done
   wait
 ) &
 units_pid=$!
-
-# Test list: unit tests first, then every line of the top-level list
-names=()
-binaries=()
-programs=()
-arguments=()
-for unit in "${units[@]}"; do
-  names+=("tb_$unit")
-  binaries+=("unit_$unit")
-  programs+=("$BUILD/unit_$unit/Vtb_$unit")
-  arguments+=("+seed=1 +verilator+seed+1 +verilator+rand+reset+2")
-done
-while read -r name seed extra; do
-  case $name in ''|\#*) continue ;; esac
-  names+=("$name:$seed")
-  binaries+=("top")
-  programs+=("$BUILD/top/Vtb_top")
-  arguments+=("+test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $extra")
-done < "$TOP_LIST"
 
 # Start order: longest first by the committed run times, and a test with no
 # recorded time ahead of them all, because it may be the longest
@@ -188,27 +266,4 @@ wait
 # The data now belong to the tree as it was when the run started
 echo "$digest" > "$BUILD/data/sources.sha256"
 
-# Report
-passed=0
-failed=0
-for i in "${!names[@]}"; do
-  name=${names[$i]}
-  key=${name//[:\/]/_}
-  result=$(cat "$BUILD/results/$key" 2>/dev/null || echo "FAIL no result")
-  # A known issue names a test, or one seed of it as name:seed
-  known=$(grep -m 1 "^${name}[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
-  [ -z "$known" ] && known=$(grep -m 1 "^${name%%:*}[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
-  if [ "$result" = PASS ]; then
-    passed=$((passed + 1))
-    echo "PASS       $name"
-    [ -n "$known" ] && echo "NOTE!!     $name now passes but is listed in $KNOWN ($known): take it off the list"
-  elif [ -n "$known" ]; then
-    echo "KNOWN-FAIL $name: ${result#FAIL } (known issue: $known)"
-  else
-    failed=$((failed + 1))
-    echo "FAIL       $name: ${result#FAIL }"
-  fi
-done
-echo "tests done after ${SECONDS}s"
-echo "$passed passed, $failed failed"
-[ $failed -eq 0 ]
+report

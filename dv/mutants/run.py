@@ -157,12 +157,18 @@ def read_proofs():
 
 
 def known_failing():
-    """Tests listed in the known-issues file; their rows are held out."""
+    """Tests listed in the known-issues file, as name:seed; their rows are held out."""
     names = set()
     if os.path.exists(KNOWN_ISSUES):
         with open(KNOWN_ISSUES, encoding="utf-8") as handle:
-            names = {text.split()[0] for text in handle if text.strip() and not text.startswith("#")}
+            names = {text.split("|")[0].strip() for text in handle if text.strip() and not text.startswith("#")}
     return names
+
+
+def listed_name(test):
+    """A row's test as the known-issues file names it; unit testbenches run on seed 1."""
+    fields = test.split()
+    return f"{fields[0]}:1" if fields[0].startswith("tb_") else f"{fields[0]}:{fields[1]}"
 
 
 def prove(row):
@@ -644,7 +650,7 @@ def main():
     # A row whose test fails today joins the run when that test passes
     known = known_failing()
     held = [(row, ("held-out", "its test is listed as a known issue", 0.0)) for row in rows
-            if row["test"].split()[0] in known and row["id"] not in proofs]
+            if listed_name(row["test"]) in known and row["id"] not in proofs]
     rows = [row for row in rows if row not in [item[0] for item in held]]
     os.makedirs(WORK, exist_ok=True)
     started = time.time()
