@@ -16,10 +16,16 @@ acceptance bound of doc/interface.rst rests on them.
 
 ``make formal`` runs the proofs one at a time and fails unless every one
 reports PASS. A failed, undecided, crashed or timed-out proof is a failure,
-unless ``formal/known_issues.txt`` lists it with its reason. Such a proof is
-still run and reported, but it does not fail the target. With
-``FORMAL_KNOWN=skip``, which CI sets, a listed proof is not started at all,
-and its name and reason are printed instead.
+unless ``formal/known_issues.txt`` lists it for that outcome. A line there
+gives the proof, the sby outcomes it covers and the reason::
+
+   trk_flow | TIMEOUT UNKNOWN | Listed for its run time only: ...
+
+Only TIMEOUT and UNKNOWN can be listed, so a listed proof that ends with a
+counterexample (FAIL) or an ERROR still fails the target. A proof stopped by
+the time limit of ``formal/run.sh`` counts as TIMEOUT. A listed proof is
+still run and reported. With ``FORMAL_KNOWN=skip``, which CI sets, it is not
+started at all, and its name and reason are printed instead.
 Logs and traces go to ``build/formal``. The tracker harness writes its
 traces with the Yosys simulator (``vcd_sim``), because replaying a
 counterexample through ``smtbmc`` with all the chain invariants took longer

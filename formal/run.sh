@@ -42,16 +42,58 @@ FAULTS=(
 
 command -v sby >/dev/null || { echo "formal: sby is not installed"; exit 1; }
 
-# Run one proof from the given tree; prints its status word
+# Run one proof from the given tree; prints its status word. sby ends with
+# DONE (PASS, FAIL, UNKNOWN, TIMEOUT or ERROR). A run stopped by our own
+# time limit prints no DONE line and counts as TIMEOUT.
 prove() {  # tree name sby task limit
-  local tree=$1 name=$2 sby=$3 task=$4 limit=$5 dir=$OUT/$6 start=$SECONDS status
+  local tree=$1 name=$2 sby=$3 task=$4 limit=$5 dir=$OUT/$6 start=$SECONDS code status
   local args=(-f -d "$dir" "$sby")
   [ "$task" != - ] && args+=("$task")
   # sby finds the [files] paths from the directory it is started in
   (cd "$tree/formal" && timeout "$limit" sby "${args[@]}") > "$dir.log" 2>&1
+  code=$?
   status=$(awk '/DONE \(/ { sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print }' "$dir.log" | tail -1)
+  [ -z "$status" ] && [ $code -eq 124 ] && status="TIMEOUT"
   [ -z "$status" ] && status="ERROR"
   echo "$status $((SECONDS - start))"
+}
+
+# Known issues: "proof | outcomes | reason". A listed proof is excused only
+# for the sby outcomes named, and those can only be TIMEOUT and UNKNOWN, so a
+# counterexample or an error always fails.
+declare -A known_outcomes=()
+declare -A known_reason=()
+trim() {
+  local text=$1
+  text=${text#"${text%%[![:space:]]*}"}
+  printf '%s' "${text%"${text##*[![:space:]]}"}"
+}
+read_known() {
+  local number=0 line name outcomes reason word
+  [ -e "$KNOWN" ] || return 0
+  while IFS= read -r line || [ -n "$line" ]; do
+    number=$((number + 1))
+    case $line in '' | \#*) continue ;; esac
+    IFS='|' read -r name outcomes reason <<< "$line"
+    name=$(trim "$name")
+    outcomes=$(trim "$outcomes")
+    reason=$(trim "$reason")
+    if [[ ! $name =~ ^[A-Za-z0-9_]+$ ]] || [ -z "$outcomes" ] || [ -z "$reason" ]; then
+      echo "$KNOWN:$number: expected 'proof | outcomes | reason'"
+      return 1
+    fi
+    for word in $outcomes; do
+      case $word in
+        TIMEOUT | UNKNOWN) ;;
+        *)
+          echo "$KNOWN:$number: $word cannot be listed, only TIMEOUT and UNKNOWN"
+          return 1
+          ;;
+      esac
+    done
+    known_outcomes[$name]=$outcomes
+    known_reason[$name]=$reason
+  done < "$KNOWN"
 }
 
 failed=0
@@ -84,24 +126,26 @@ if [ "${1:-}" = faults ]; then
   exit $failed
 fi
 
-# A proof listed in known_issues.txt is reported but does not fail the run.
-# With FORMAL_KNOWN=skip such a proof is not started at all, because an
+# With FORMAL_KNOWN=skip a listed proof is not started at all, because an
 # undecided one only burns its time limit; the skip is printed.
+read_known || exit 1
 for line in "${PROOFS[@]}"; do
   read -r name sby task limit <<< "$line"
-  if [ "${FORMAL_KNOWN:-run}" = skip ] && grep -q "^$name[[:space:]]" "$KNOWN" 2>/dev/null; then
-    echo "formal $name: SKIPPED, listed in $KNOWN: $(grep -m 1 "^$name[[:space:]]" "$KNOWN" | sed -E 's/^[^[:space:]]+[[:space:]]+//')"
+  outcomes=${known_outcomes[$name]:-}
+  reason=${known_reason[$name]:-}
+  if [ "${FORMAL_KNOWN:-run}" = skip ] && [ -n "$outcomes" ]; then
+    echo "formal $name: SKIPPED, listed in $KNOWN for $outcomes: $reason"
     continue
   fi
   read -r status seconds <<< "$(prove "$ROOT" "$name" "$sby" "$task" "$limit" "$name")"
-  known=$(grep -m 1 "^$name[[:space:]]" "$KNOWN" 2>/dev/null | sed -E 's/^[^[:space:]]+[[:space:]]+//')
   if [ "$status" = PASS ]; then
     echo "formal $name: PASS ($seconds s)"
-    [ -n "$known" ] && echo "formal $name is listed in $KNOWN: take it off the list unless it is listed for its run time"
-  elif [ -n "$known" ]; then
-    echo "formal $name: $status ($seconds s), known issue: $known"
+    [ -n "$outcomes" ] && echo "formal $name is listed in $KNOWN for $outcomes: take it off the list unless it is listed for its run time"
+  elif [[ " $outcomes " == *" $status "* ]]; then
+    echo "formal $name: $status ($seconds s), known issue: $reason"
   else
     echo "formal $name: $status ($seconds s)"
+    [ -n "$outcomes" ] && echo "formal $name is listed in $KNOWN only for $outcomes"
     failed=1
   fi
 done
