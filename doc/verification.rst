@@ -175,10 +175,28 @@ beat still waiting when the test ends is not reported unless it has already
 waited 256 cycles.
 
 ``make test`` builds everything and runs the unit testbenches and every line
-of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
-listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
-fail the run. Every build carries Verilator's line, branch and cover-point
-counters, so the same run also writes the coverage data (see `Coverage`_).
+of ``dv/tests/cases/top_tests.txt``. Every build carries Verilator's line,
+branch and cover-point counters, so the same run also writes the coverage
+data (see `Coverage`_).
+
+A failing test that is not fixed yet is listed in
+``dv/tests/cases/known_issues.txt``, one line per seed, with the test and
+seed, a fixed piece of its failure message and the reason, separated by
+``|``::
+
+   top_snprsp_accept_bound:2 | phase 2: no SNPRSP beat was held | Window not reached ...
+
+A unit testbench runs on seed 1 only and is listed as ``tb_maint:1``. The
+failure message of a run is the first line of its log that reports a
+failure, normally the ``TEST FAILED`` line of the testbench. A listed run is
+reported as KNOWN-FAIL, and does not fail ``make test``, only when that line
+is a ``TEST FAILED`` line containing the listed text. If it fails in any
+other way, for example with another message, an assertion, the watchdog, a
+crash, the CPU limit or the time-out, it counts as FAIL, and so does every
+seed that is not listed. A listed run that passes is reported with a note to
+take it off the list, and a line in another form stops ``make test`` before
+anything is built. ``dv/run_tests.sh --report`` prints the report again from
+the results of the last run.
 
 Reads of a row being written
 ----------------------------
@@ -1612,11 +1630,15 @@ hit. Lines excluded from the figures are listed with their reason in
 ``dv/coverage/exclusions.txt``. A cover point that is never hit stays
 declared and is written down below with its reason.
 
-The report fails when a passing test wrote no data, when a record of the data
+``make coverage`` exits non-zero, and so fails CI, when a target is unmet:
+lines or branches of ``rtl/`` under 90%, a declared cover point that no test
+hit, or a test of ``make test`` with no result. A declared point is every
+``cover property`` in ``rtl/`` and ``dv/tb/``, so one that no build counted
+is missed too. The target also fails when an exclusion has no reason, when
+there is no data, when a passing test wrote no data, when a line of the data
 does not read, or when ``verilator_coverage`` fails. A test that failed stops
 before it writes its data, so it is left out of the figures and the report
-names it. A figure under its target is printed as UNMET and does not fail the
-target.
+names it.
 
 The counters cost little. Against the run times of a plain build, a
 top-level test took between 0.84 and 1.44 times the CPU time, and all of

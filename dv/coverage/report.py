@@ -48,6 +48,34 @@ def excluded(exclusions, path, line):
     return False
 
 
+def suite_keys(root):
+    """Result names of every test of make test, as dv/run_tests.sh writes them."""
+    keys = [f"tb_{os.path.basename(os.path.dirname(path))}"
+            for path in glob.glob(os.path.join(root, "dv", "unit", "*", "files.f"))]
+    with open(os.path.join(root, "dv", "tests", "cases", "top_tests.txt")) as handle:
+        for text in handle:
+            fields = text.split()
+            if fields and not fields[0].startswith("#"):
+                keys.append(f"{fields[0]}_{fields[1]}")
+    return sorted(keys)
+
+
+def declared_points(root):
+    """Every cover property of the testbench and checkers, as {(file, line): label}."""
+    declared = {}
+    pattern = re.compile(r"(?:\b(\w+)\s*:\s*)?\bcover\s+property\b")
+    comment = re.compile(r"//[^\n]*|/\*.*?\*/", re.S)
+    for top in ("rtl", os.path.join("dv", "tb")):
+        for path in glob.glob(os.path.join(root, top, "**", "*.sv*"), recursive=True):
+            with open(path, encoding="latin-1") as handle:
+                text = comment.sub(lambda found: "\n" * found.group(0).count("\n"), handle.read())
+            for match in pattern.finditer(text):
+                start = match.start(0) if match.group(1) is None else text.index("cover", match.end(1))
+                line = text.count("\n", 0, start) + 1
+                declared[(os.path.relpath(path, root), line)] = match.group(1) or "cover"
+    return declared
+
+
 def check_data_files(build):
     results = sorted(glob.glob(os.path.join(build, "results", "*")))
     if not results:
@@ -65,6 +93,16 @@ def check_data_files(build):
             raise CoverageError(f"{key} passed but wrote no coverage data ({path})")
         else:
             failed.append(key)
+    if not data:
+        raise CoverageError(f"no coverage data in {build}/data")
+
+    # verilator_coverage skips a line it cannot read, so each file is read here first
+    record = re.compile(r"^(#.*|C '.*' \d+)$")
+    for path in data:
+        with open(path, encoding="latin-1") as handle:
+            for number, text in enumerate(handle, 1):
+                if not record.match(text.rstrip("\n")):
+                    raise CoverageError(f"{path}:{number}: unexpected coverage record")
     return data, failed
 
 
@@ -108,6 +146,7 @@ def read_points(path, root):
     """
     branches = {}
     points = {}
+    labels = {}
     with open(path, encoding="latin-1") as handle:
         for number, text in enumerate(handle, 1):
             if text.startswith("#") or not text.strip():
@@ -127,11 +166,12 @@ def read_points(path, root):
                 file_branches = branches.setdefault(name, {})
                 file_branches[point] = max(file_branches.get(point, 0), hits)
             elif kind == "v_user":
-                name = f"{fields.get('o', '?')} ({fields.get('f', '?')}:{fields.get('l', '?')})"
+                name = (relative(fields["f"], root), int(fields["l"]))
+                labels[name] = fields["o"]
                 points[name] = max(points.get(name, 0), hits)
             elif kind not in ("v_line", "v_toggle", "v_expr"):
                 raise CoverageError(f"{path}:{number}: unknown coverage type '{kind}'")
-    return branches, points
+    return branches, points, labels
 
 
 def percent(hit, total):
@@ -147,12 +187,14 @@ def main():
 
     exclusions = read_exclusions(arguments.exclusions)
     data, failed = check_data_files(arguments.build)
+    present = {os.path.basename(path) for path in glob.glob(os.path.join(arguments.build, "results", "*"))}
+    missing = [key for key in suite_keys(root) if key not in present]
     merged = os.path.join(arguments.build, "merged.dat")
     info = os.path.join(arguments.build, "merged.info")
     run_tool(["--write", merged] + data)
     run_tool(["--write-info", info, merged])
     files = read_info(info, root)
-    branches, points = read_points(merged, root)
+    branches, points, labels = read_points(merged, root)
 
     # Per-file table of the RTL
     rows = []
@@ -180,14 +222,19 @@ def main():
         print(f"{row['name']:36} {row['line_hit']:>7}/{row['lines']:<7} {percent(row['line_hit'], row['lines']):6.1f}%"
               f" {row['branch_hit']:>7}/{row['branches']:<7} {percent(row['branch_hit'], row['branches']):6.1f}%")
 
-    # Cover points
+    # Cover points: a declared point that no build counted is missed too
+    for point, label in declared_points(root).items():
+        points.setdefault(point, 0)
+        labels.setdefault(point, label)
     hit_points = sum(1 for hits in points.values() if hits > 0)
     print(f"cover points: {hit_points} of {len(points)} hit")
-    for name, hits in sorted(points.items()):
+    for (path, line), hits in sorted(points.items()):
         if hits == 0:
-            print(f"  never hit: {name}")
+            print(f"  never hit: {labels[(path, line)]} ({path}:{line})")
 
     # Notes on what the figures leave out
+    for key in missing:
+        print(f"no result of {key}: the test did not run")
     for key in failed:
         print(f"no coverage data from {key}: the test failed before writing it")
     for exclusion in exclusions:
@@ -197,14 +244,24 @@ def main():
     # Against the requirement
     line_percent = percent(total["line_hit"], total["lines"])
     branch_percent = percent(total["branch_hit"], total["branches"])
+    suite = suite_keys(root)
     verdicts = [
-        ("line coverage", f"{line_percent:.1f}%", line_percent >= REQUIRED_PERCENT),
-        ("branch coverage", f"{branch_percent:.1f}%", total["branches"] > 0 and branch_percent >= REQUIRED_PERCENT),
-        ("cover points", f"{hit_points} of {len(points)} hit", len(points) > 0 and hit_points == len(points)),
+        ("line coverage", f"{line_percent:.1f}%", f"{REQUIRED_PERCENT:.0f}%",
+         line_percent >= REQUIRED_PERCENT),
+        ("branch coverage", f"{branch_percent:.1f}%", f"{REQUIRED_PERCENT:.0f}%",
+         total["branches"] > 0 and branch_percent >= REQUIRED_PERCENT),
+        ("cover points", f"{hit_points} of {len(points)} hit", "every declared point",
+         len(points) > 0 and hit_points == len(points)),
+        ("tests run", f"{len(suite) - len(missing)} of {len(suite)}", "every test of make test",
+         not missing),
     ]
-    for what, figure, met in verdicts:
-        target = "every declared point" if what == "cover points" else f"{REQUIRED_PERCENT:.0f}%"
+    unmet = 0
+    for what, figure, target, met in verdicts:
         print(f"{what} {figure} against {target}: {'met' if met else 'UNMET'}")
+        unmet += not met
+    if unmet:
+        print(f"coverage: {unmet} target{'s' if unmet > 1 else ''} unmet", file=sys.stderr)
+        return 1
     return 0
 
 

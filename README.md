@@ -226,7 +226,8 @@ gives the seed sweeps of earlier RTL and the outcome of every mutant.
 ## Known issues
 
 Tests that fail stay in `make test` and are listed, with their reasons, in
-`dv/tests/cases/known_issues.txt`. The runner reports them as KNOWN-FAIL.
+`dv/tests/cases/known_issues.txt`. The runner reports one as KNOWN-FAIL
+only on its listed seed and with its listed failure message.
 
 | Issue | Reason |
 |---|---|
