@@ -1640,6 +1640,15 @@ does not read, or when ``verilator_coverage`` fails. A test that failed stops
 before it writes its data, so it is left out of the figures and the report
 names it.
 
+The figures count only what Verilator instruments, which is the statements
+and branches of procedural code. A module built only of continuous
+assignments, instances and constant functions has no counter, so it is not in
+the figures, and its logic shows only through the modules it feeds. In the data of one ``top_smoke`` run, 19 files of
+``rtl/nb_llc.f`` had no counter: five of the six packages (all but
+``nb_ecc_pkg``), the eight macro stubs in ``rtl/asap7``, and
+``nb_llc_slice``, ``nb_trk_cam``, ``nb_trk_find_first``, ``nb_data_array``,
+``nb_entry_ecc`` and ``nb_io_port``.
+
 The counters cost little. Against the run times of a plain build, a
 top-level test took between 0.84 and 1.44 times the CPU time, and all of
 them together about the same. The longest test (``top_scrub_errors``, about
