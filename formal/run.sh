@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys proofs one at a time; any result but PASS fails
+# Run the SymbiYosys proofs one at a time; any result but PASS fails unless it is listed in known_issues.txt
 #   formal/run.sh           proofs on the product RTL
 #   formal/run.sh faults    each planted fault on a copy, which must FAIL
 #   formal/run.sh faults NAME...   only the named faults
