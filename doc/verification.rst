@@ -282,11 +282,13 @@ specification allows a holder without an SF entry:
    * - Run
      - Reason
    * - ``top_tag_sf_ue_poison``, ``top_uc5_error_injection``,
-       ``top_first_error_same_cycle``
+       ``top_first_error_same_cycle``, ``top_amo_sf_mark_hit``
      - Each injects an SF double-bit error into the entry of a line that L2s
-       still hold. The slice drops that entry, and the error table of the
-       interface specification calls this a coherence loss for the line. The
-       SF single-bit errors of the last two tests go unchecked with it.
+       still hold (``top_amo_sf_mark_hit`` does so to mark the SF set that
+       its atomic meets). The slice drops that entry, and the error table of
+       the interface specification calls this a coherence loss for the line.
+       The SF single-bit errors of the second and third tests go unchecked
+       with it.
    * - The netlist run of ``dv/gate/run_slice_test.sh``
      - The netlist has no array backdoor, so there is no SF image to read
 
@@ -559,7 +561,7 @@ Coherence flows
        partition's next allocation meets its limit. It counts fourteen kinds
        of event and fails when one never happens, and it also fails without
        an allocation at a partition limit. Seeds 1 to 8 passed on a build
-       from before the memory port and first-error changes (see `Last
+       from before the memory port and first-error changes (see `Seed
        sweep`_), with 14, 27, 22, 16, 16, 18, 22 and 23 allocations at a
        limit
    * - ``top_upgrade_grant_dirty``
