@@ -557,10 +557,10 @@ Results
      - Notes
    * - ``sf_holder``
      - PASS, k-induction
-     - 20 s wall time (``make formal FORMAL_KNOWN=skip``)
+     - 16 s wall time (``make formal FORMAL_KNOWN=skip``)
    * - ``trk_line``
      - no failure in 18 steps from reset, bounded
-     - 28 s wall time (``make formal FORMAL_KNOWN=skip``), with the line
+     - 22 s wall time (``make formal FORMAL_KNOWN=skip``), with the line
        rule, the retirement hold and every chain invariant asserted
    * - ``trk_line_pdr``
      - PASS, unbounded
@@ -580,10 +580,10 @@ Results
        after about 30 minutes.
    * - ``trk_stage``
      - PASS, unbounded
-     - 6 s wall time (``make formal FORMAL_KNOWN=skip``)
+     - 9 s wall time (``make formal FORMAL_KNOWN=skip``)
    * - ``trk_step``
      - PASS, k-induction
-     - 3 s wall time (``make formal FORMAL_KNOWN=skip``). Depth 6 lets the base case reach a
+     - 2 s wall time (``make formal FORMAL_KNOWN=skip``). Depth 6 lets the base case reach a
        CompAck from reset, so a planted fault fails the proof instead of
        leaving it undecided.
    * - ``trk_sum``
@@ -594,7 +594,7 @@ Results
        reports UNKNOWN (10 s).
    * - ``trk_life_bmc``
      - no failure in 20 steps from reset, bounded
-     - 90 s wall time (``make formal FORMAL_KNOWN=skip``), with every
+     - 86 s wall time (``make formal FORMAL_KNOWN=skip``), with every
        ``life_*`` assertion and the chain invariants assumed. With the flow
        table from before the range clean flow was added, the same harness
        fails at step 7 (``life_ahead_b_bank`` and ``life_ahead_b_mem``, a
@@ -637,7 +637,7 @@ Results
        17.
    * - ``lb_wait_slice``, ``lb_wait_unit``
      - PASS, unbounded
-     - 29 s and 35 s wall time (``make formal FORMAL_KNOWN=skip``). With each
+     - 27 s and 36 s wall time (``make formal FORMAL_KNOWN=skip``). With each
        bound one cycle lower (``WR_MSHR_MAX``, ``WR_WBB_MAX``,
        ``RD_MSHR_MAX``, ``RD_WBB_MAX``) ``pdr`` finds a counterexample, and
        the planted fault ``lb_dropped_snoop_writes`` fails
@@ -645,7 +645,7 @@ Results
 
 The times of the CI set above come from one run of ``make formal
 FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
-other jobs (load average about 10), and took 229 s in all. The same proofs
+other jobs, and took 217 s in all. The same proofs
 have taken from 82 s to 664 s under other loads. The proofs that
 ``formal/known_issues.txt`` lists were not run on the present harness,
 except ``trk_flow``, which was run on its own.
@@ -793,12 +793,12 @@ applied only to a copy by ``make formal-faults``.
      - a snoop answer asks for a cleanup pass also after a SnpInvalidate
        (``nb_trk_table``)
      - ``trk_flow``
-     - FAIL as expected at step 25 (``flow_budget``), 85 s
+     - FAIL as expected at step 25 (``flow_budget``), 76 s
    * - ``dat_sent_twice``
      - a DAT load does not mark the DAT as issued, so the DAT slot loads it
        again (``nb_trk_table``)
      - ``trk_life_bmc``
-     - FAIL as expected at step 9, 75 s. The assertions that fail are the
+     - FAIL as expected at step 9, 66 s. The assertions that fail are the
        four ``life_ahead_*``, which see the second DAT that the table will
        load before ``life_fits`` does
    * - ``lb_dropped_snoop_writes``
