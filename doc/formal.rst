@@ -19,7 +19,7 @@ reports PASS. A failed, undecided, crashed or timed-out proof is a failure,
 unless ``formal/known_issues.txt`` lists it for that outcome. A line there
 gives the proof, the sby outcomes it covers and the reason::
 
-   trk_flow | TIMEOUT UNKNOWN | Listed for its run time only: ...
+   trk_bound | TIMEOUT UNKNOWN | The whole-lifetime form is undecided: ...
 
 Only TIMEOUT and UNKNOWN can be listed, so a listed proof that ends with a
 counterexample (FAIL) or an ERROR still fails the target. A proof stopped by
@@ -624,9 +624,8 @@ Results
    * - ``trk_flow``
      - no failure in 30 steps from reset, bounded
      - 298 s of ``abc bmc3`` on the shared machine (sby on the ``bmc``
-       task, as ``formal/run.sh`` starts it). It is listed in
-       ``formal/known_issues.txt`` for its run time, from an earlier run of
-       1,272 s. The trace of the
+       task, as ``formal/run.sh`` starts it), so it runs in CI under its
+       1,800 s limit. An earlier form of the harness took 1,272 s. The trace of the
        planted fault shows the whole life of an I/O write, with both of its
        later passes, within 25 steps, but only because every answer comes
        promptly. Slower lives are not reached.
@@ -647,8 +646,8 @@ The times of the CI set above come from one run of ``make formal
 FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
 other jobs, and took 217 s in all. The same proofs
 have taken from 82 s to 664 s under other loads. The proofs that
-``formal/known_issues.txt`` lists were not run on the present harness,
-except ``trk_flow``, which was run on its own.
+``formal/known_issues.txt`` lists were not run on the present harness, and
+``trk_flow`` was run on its own.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
