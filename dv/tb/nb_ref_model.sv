@@ -1373,16 +1373,55 @@ module nb_ref_model
   // the counters are of use afterwards.
   int unsigned replay_read_hits;
 
+  // With replay_from_states set, the L2s instead answer from the states that
+  // the replay granted them, as the L2 models do: E or M answers with data,
+  // dirty in M, and a SnpShared leaves any holder in S. A requester that
+  // stores (ReadUnique, Upgrade) then holds M, and replay_store marks a
+  // silent store to an E line.
+  bit replay_from_states = 1'b0;
+
+  function automatic nb_mesi_e replay_state(input nb_line_addr_t line, input int c);
+    return core_state.exists(line) ? core_state[line][c] : NB_MESI_I;
+  endfunction
+
+  function automatic void replay_answer(input int id);
+    for (int c = 0; c < NB_CORES; c++) begin
+      if (ops[id].answers_due[c]) begin
+        nb_mesi_e state = replay_state(ops[id].line, c);
+        bit has_data = state == NB_MESI_E || state == NB_MESI_M;
+        bit dirty = state == NB_MESI_M;
+        bit kept = ops[id].snoop_op == NB_SNP_SHARED && state != NB_MESI_I;
+        if (has_data && dirty) ops[id].any_dirty = 1'b1;
+        if (c == ops[id].owner) begin
+          ops[id].owner_data  = has_data;
+          ops[id].owner_dirty = has_data && dirty;
+          ops[id].owner_kept  = kept;
+        end
+        set_holder(ops[id].line, c, kept ? NB_MESI_S : NB_MESI_I);
+      end
+    end
+  endfunction
+
   function automatic void replay_complete();
     int ids[$];
     foreach (ops[id]) ids.push_back(id);
     foreach (ids[i]) begin
-      if (ops[ids[i]].owner >= 0) begin
+      if (replay_from_states) begin
+        replay_answer(ids[i]);
+      end else if (ops[ids[i]].owner >= 0) begin
         ops[ids[i]].owner_data = 1'b1;
         ops[ids[i]].owner_kept = ops[ids[i]].snoop_op == NB_SNP_SHARED;
       end
       ops[ids[i]].answers_due = '0;
       finish_op(ids[i]);
+    end
+    if (replay_from_states) begin
+      foreach (expects[i]) begin
+        if (expects[i].kind == EXP_DAT_READ) set_holder(expects[i].line, expects[i].core,
+                                                        expects[i].state);
+        if (expects[i].kind == EXP_RSP_GRANT) set_holder(expects[i].line, expects[i].core,
+                                                         expects[i].dirty ? NB_MESI_M : NB_MESI_E);
+      end
     end
     expects.delete();
     verdicts_due.delete();
@@ -1391,16 +1430,34 @@ module nb_ref_model
   function automatic void replay_req(input nb_req_msg_t msg);
     int unsigned hits_earlier = 0;
     int unsigned hits_later = 0;
+    nb_line_addr_t line = msg.addr[NB_ADDR_W-1:NB_LINE_OFFSET_W];
     foreach (stat_hits[k]) hits_earlier += stat_hits[k];
     on_req(msg);
     foreach (stat_hits[k]) hits_later += stat_hits[k];
     replay_read_hits += hits_later - hits_earlier;
     replay_complete();
+    if (replay_from_states && msg.op inside {NB_REQ_READ_UNIQUE, NB_REQ_UPGRADE})
+      set_holder(line, int'(msg.core), NB_MESI_M);
   endfunction
 
   function automatic void replay_wb(input nb_wb_msg_t msg);
     pass_evict(msg);
     replay_complete();
+  endfunction
+
+  function automatic void replay_io_write(input nb_line_addr_t line, input bit stash,
+                                          input nb_part_t p);
+    on_io_write(line, stash, p);
+    replay_complete();
+  endfunction
+
+  function automatic void replay_io_read(input nb_line_addr_t line);
+    on_io_read(line);
+    replay_complete();
+  endfunction
+
+  function automatic void replay_store(input int c, input nb_line_addr_t line);
+    if (replay_state(line, c) == NB_MESI_E) set_holder(line, c, NB_MESI_M);
   endfunction
 
   // Predicted state for tests
