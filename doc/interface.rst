@@ -3100,6 +3100,15 @@ under ``make test``, and the measured values are in the README.
      - Read-miss stream, and store-miss stream with dirty evictions, against
        a memory with 60-cycle latency
      - ``top_r11_mem_bandwidth``
+   * - Total read hits (DAT lines with ``c4`` set) within 2% of the
+       reference model replayed one transfer at a time in port handshake
+       order (use case 2)
+     - Sixteen cores under full traffic, measured twice. Private lines: every
+       core draws at random from 3,072 lines, so two cores seldom meet on a
+       line. Shared lines: every core draws from one pool of 448 lines in
+       sixteen LLC sets and 200 lines in other sets, beside I/O bursts
+     - ``top_policy_hits`` (private lines), ``top_policy_hits_shared``
+       (shared lines)
 
 Verification access
 ===================

@@ -659,6 +659,9 @@ Replacement and learning
    * - ``top_policy_hits``
      - Total LLC hits under full traffic within 2% of the model replayed in
        port handshake order
+   * - ``top_policy_hits_shared``
+     - The same on lines that all sixteen cores share, beside I/O bursts
+       (see `Hit replay`_)
    * - ``top_policy_verdict_128``
      - The verdict comes at the 128th sample eviction and not before, within
        8 cycles of its WbAck
@@ -688,6 +691,142 @@ which WriteBacks are stale. What it checks independently is the counting,
 halving, threshold and publication, and at the ports that every sample-set
 read hit event matches a DAT line with ``c4`` set and that no class counts
 more evictions than were sent.
+
+Hit replay
+----------
+
+Use case 2 asks that under full traffic the slice's total hits come within
+2% of the reference model replayed in port handshake order. A hit is a read
+line on DAT with ``c4`` set. ``top_policy_hits`` measures it on lines that
+cores seldom share and ``top_policy_hits_shared`` on lines that all cores
+share. Both run their traffic, flush the L2 models and wait until the slice
+is quiet. They then feed the logged transfers one at a time to a second
+``nb_ref_model`` (``u_policy_replay``), which completes each operation before
+it takes the next, and count the read hits it predicts.
+
+``top_policy_hits_shared`` runs this traffic at the pnr size:
+
+* The pool holds 448 lines in LLC sets 0x10 to 0x1F, 28 per set, so every
+  set overflows, and one line in each of the 200 sets from 0x20 on.
+* Cores 0 to 7 are in partition 1 (ways 0 to 11) and cores 8 to 15 in
+  partition 2 (ways 4 to 15). Each L2 holds up to 12 lines and evicts by the
+  published verdict.
+* For 10,000 cycles each core acts with probability 0.08 per cycle. It picks
+  ReadShared, ReadUnique, Upgrade, atomic, store and eviction with weights 6,
+  3, 2, 1, 4 and 5. A ReadShared or ReadUnique is a load or a store to a pool
+  line the core does not hold, an Upgrade is a store to a line it holds in S,
+  a store goes to any line it holds, and an atomic to any pool line. Upgrade,
+  store and eviction draw from the last 24 lines the core asked for, and a
+  turn that finds no such line is skipped and counted.
+* An I/O burst starts with probability 0.01 per cycle. It covers one to four
+  whole lines of the sixteen sets and is a write (one AWID, random stash hint
+  and partition) or a read.
+* DAT, SNP and RSP ready are high with probability 0.9, snoop answers take 0
+  to 8 cycles, and the channel gate holds ACK for 0 to 8 cycles at a time.
+
+The replay takes every REQ, every WB header, every I/O line operation and
+every silent store in the order of its handshake. A write line operation is
+taken at the W beat that completes its line, a read line operation at its
+AR. A silent store is a store to a line that the core holds in E, which no
+port shows, so the test logs it when it posts the store. Within one cycle a
+WB goes first, because a WB never waits for a REQ, then the REQ, the I/O
+writes, the I/O reads and the stores. The L2s of the replay answer snoops
+from the states that the replay granted them (``replay_from_states``): E or
+M answers with data, dirty in M, a SnpShared leaves the holder in S, and a
+core that asked with ReadUnique or Upgrade holds M. ``top_policy_hits`` keeps
+the simpler replay, in which an owner keeps S and returns clean data, and its
+traffic has no I/O.
+
+``top_policy_hits_shared`` fails with "hits differ by more than 2%" when the
+slice's hits differ from the handshake-order replay's by more than 2% of the
+replay's. It then checks that the sum of ``NB_CLASS_HITS`` equals the DAT
+count. It also replays the same records in the order of their answers (a
+REQ at the first valid of its DAT or at its RSP, a WB at its WbAck, an I/O
+write at its burst's B and an I/O read at the first R beat of its line) and
+prints that figure without checking it. When the handshake figure misses
+and the answer figure does not, the gap comes from operations that take
+effect in another order than their handshakes, not from the model.
+
+The figures below were measured on the final RTL, on a ``tb_top`` built
+with the flags of ``make test``, each run alone with its line's plusargs
+(``make test`` runs seed 1 of each). The difference is that of the slice to
+the replay, in percent of the replay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 12 18 18 18
+
+   * - Test
+     - Seed
+     - Slice hits
+     - Handshake order
+     - Answer order
+     - Outcome
+   * - ``top_policy_hits``
+     - 1
+     - 1792
+     - 1778 (+0.79%)
+     - not replayed
+     - passed
+   * - ``top_policy_hits``
+     - 2
+     - 1798
+     - 1783 (+0.84%)
+     - not replayed
+     - passed
+   * - ``top_policy_hits``
+     - 3
+     - 1801
+     - 1786 (+0.84%)
+     - not replayed
+     - passed
+   * - ``top_policy_hits``
+     - 4
+     - 1798
+     - 1789 (+0.50%)
+     - not replayed
+     - passed
+   * - ``top_policy_hits_shared``
+     - 1
+     - 2729
+     - 2655 (+2.79%)
+     - 2725 (+0.15%)
+     - failed
+   * - ``top_policy_hits_shared``
+     - 2
+     - 2846
+     - 2737 (+3.98%)
+     - 2836 (+0.35%)
+     - failed
+   * - ``top_policy_hits_shared``
+     - 3
+     - 2908
+     - 2800 (+3.86%)
+     - 2911 (-0.10%)
+     - failed
+   * - ``top_policy_hits_shared``
+     - 4
+     - 2791
+     - 2650 (+5.32%)
+     - 2767 (+0.87%)
+     - failed
+
+On shared lines the slice therefore misses the target on every seed, and
+the same records replayed in answer order agree within 1%. The slice has the
+more hits, which fits requests that wait in ingress or behind a hazard while
+a WriteBack of the same line, taken after them, takes effect first. The
+class statistics equalled the DAT count in all four runs (printed, because
+the check that compares them comes after the 2% check and was not reached).
+
+The offered load of ``top_policy_hits_shared`` is above what the slice
+serves, so commands queue in the L2 models (the drain after the 10,000
+cycles takes about 4,000 cycles). We take this to be why most Upgrade,
+store and eviction turns find no held line among the core's last 24 and are
+skipped, because those lines are then mostly requests still queued. This
+was not measured separately. On seed 1 the turns taken were 3,596 ReadShared, 1,818
+ReadUnique, 54 Upgrade, 644 atomic, 538 store and 679 eviction, and 5,334
+turns were skipped, so the mix that ran is not the 6, 3, 2, 1, 4 and 5 of
+the draw. The figures hold for the traffic that ran.
 
 Bypass and allocation
 ---------------------
