@@ -21,7 +21,7 @@ if [ ${#tests[@]} -eq 0 ]; then
          top_r9_partition_change top_r7_final_flush top_flush_under_traffic top_reclaim_mask_change
          top_maint_share top_uc5_error_injection top_io_cap top_axi_errors top_protocol_errors
          top_ack_backpressure top_mem_b_backpressure top_io_ar_backpressure
-         top_snprsp_accept_bound)
+         top_snprsp_accept_bound top_policy_hits_shared)
 fi
 mkdir -p "$logs"
 

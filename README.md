@@ -185,7 +185,8 @@ figures are at `LLC_SETS=256` in Verilator.
 | Random hits over all banks | at least 90% of a line every two cycles | 100% | `make test` (top_hit_bandwidth) |
 | AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
-| Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
+| Total hits under sixteen-core traffic against the model replayed in handshake order, private lines | within 2% | 0.50% to 0.84% over seeds 1 to 4 (1792 against 1778 on seed 1) | `make test` (top_policy_hits) |
+| The same, lines shared by every core, with I/O bursts | within 2% | missed: 2.79% to 5.32% over seeds 1 to 4 (2729 against 2655 on seed 1), and within 0.9% replayed in the order of the answers | `make test` (top_policy_hits_shared) |
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
@@ -232,6 +233,7 @@ only on its listed seed and with its listed failure message.
 | Issue | Reason |
 |---|---|
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
+| Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2.79% to 5.32% more hits over seeds 1 to 4, and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 0.9%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
