@@ -564,20 +564,15 @@ Results
        rule, the retirement hold and every chain invariant asserted
    * - ``trk_line_pdr``
      - PASS, unbounded
-     - Not run on the harness with the line clean rows with an owner. Before
-       them, 1,477 s as ABC counts it (about 26 minutes of wall time on the
-       shared machine), with ``yosys-abc`` running ``fold; strash; orpos;
-       pdr -v`` on the model that sby builds for the ``pdr`` task. sby also
-       gives ``pdr`` its anytime schedule (``-l``). The same task run
-       through sby had not finished after 64 minutes of wall time on the
-       loaded machine (20 minutes of CPU, frame 21), so a PASS from
-       ``formal/run.sh`` itself is not yet recorded. That is past CI's
-       budget, so the
-       proof is listed in ``formal/known_issues.txt`` for its run time and
-       ``make formal FORMAL_KNOWN=skip`` leaves it out. k-induction of the
-       same properties (``smtbmc yices``, depth 6) found a counterexample to
-       induction at every depth up to 5 and was stopped undecided at depth 6
-       after about 30 minutes.
+     - 610 s of wall time through ``formal/run.sh``'s command (sby on the
+       ``pdr`` task, ``abc pdr`` with its anytime schedule), on the harness
+       with the line clean rows with an owner, on a machine shared with
+       other jobs. It runs in CI under its 5,400 s limit. Earlier forms of
+       the harness took 1,477 s as ABC counts it, and over an hour through
+       sby on a loaded machine. k-induction of the same properties
+       (``smtbmc yices``, depth 6) found a counterexample to induction at
+       every depth up to 5 and was stopped undecided at depth 6 after about
+       30 minutes.
    * - ``trk_stage``
      - PASS, unbounded
      - 9 s wall time (``make formal FORMAL_KNOWN=skip``)
@@ -644,10 +639,10 @@ Results
 
 The times of the CI set above come from one run of ``make formal
 FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
-other jobs, and took 217 s in all. The same proofs
-have taken from 82 s to 664 s under other loads. The proofs that
-``formal/known_issues.txt`` lists were not run on the present harness, and
-``trk_flow`` was run on its own.
+other jobs, and took 217 s in all, before ``trk_flow`` and ``trk_line_pdr``
+joined that set. The same proofs have taken from 82 s to 664 s under other
+loads. ``trk_flow`` and ``trk_line_pdr`` were run on their own. The proofs
+that ``formal/known_issues.txt`` lists were not run on the present harness.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
