@@ -2123,7 +2123,7 @@ cycles, SLVERR first, and fails if the second B waited on BREADY.
 Mutants
 =======
 
-The mutants are deliberate test bugs. ``dv/mutants/table.tsv`` holds 35
+The mutants are deliberate test bugs. ``dv/mutants/table.tsv`` holds 34
 one-line faults, drawn with shuf by ``dv/mutants/draw.py``, half of them in
 control lines. M01 to M20 come from the data array, RAM wrappers, ECC, line
 buffer, memory port and egress, M21 to M30 from the trackers, tag pipeline,
@@ -2134,7 +2134,9 @@ unit has one and otherwise one top-level test with its seed.
 
 Row M28 (a fault in the snapshot of the maintenance drain) left the table
 when the drain was rewritten to wait for every write planned at its start,
-because its line is gone.
+because its line is gone. Row M07 (the clear of the memory port's write
+error event on its acknowledge) left it for the same reason when each AXI
+error got its own line to the register block.
 
 ``make mutants`` applies every row to a copy of the tree and fails unless
 each one is killed, proved equivalent by eqy, waived, or listed in
@@ -2174,7 +2176,7 @@ run on a loaded machine, which gave the same outcome for every row.
    * - M01, M02, M03, M09, M13, M14
      - ``tb_data_array``
      - killed
-   * - M04, M07, M12, M16, M18
+   * - M04, M12, M16, M18
      - ``tb_mem_port``
      - killed
    * - M05, M08

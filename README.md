@@ -85,7 +85,7 @@ make lint test elab
 | `make test` | every unit testbench and the top-level tests, with Verilator's line, branch and cover-point counters, ending with `N passed, N failed` |
 | `make elab` | Yosys (read_slang) elaboration: no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of `rtl/` and the cover points, from the data of `make test` (doc/verification.rst) |
-| `make mutants` | the 35 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its test |
+| `make mutants` | the 34 deliberate one-line faults of `dv/mutants/table.tsv`, each on a copy of the tree against its test |
 | `make formal` | the SymbiYosys proofs of doc/formal.rst. `FORMAL_KNOWN=skip` leaves out the proofs of `formal/known_issues.txt` and names them. `make formal-faults` runs each proof against its planted fault |
 | `make sf-faults` | the scoreboard's SF inclusion check against its two deliberate faults in the SF update (`dv/mutants/sf_check/`), one tb_top build each, outside CI |
 | `make model` | the Murphi models with rumur (apt package `rumur`), outside CI |
