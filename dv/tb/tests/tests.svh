@@ -51,3 +51,4 @@
 `include "top_maint_cap.svh"
 `include "top_maint_flush_marks.svh"
 `include "top_maint_flush_order.svh"
+`include "top_slow_b_write_queue.svh"
