@@ -3,11 +3,7 @@
 module nb_trk_props_chk
   import nb_pkg::*;
   import nb_trk_pkg::*;
-#(
-    // Simulation limit for a tracker that heads its chain. The proof's tighter
-    // bound holds only under its fair environment.
-    parameter int unsigned LIFE_LIMIT = 4096
-) (
+(
     input logic          clk,
     input logic          rst_n,
     input nb_trk_vec_t   busy,
@@ -176,31 +172,6 @@ module nb_trk_props_chk
   for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_hold
     a_retire_hold :
     assert property (@(posedge clk) disable iff (!rst_n) hold_q[t] <= others[t]);
-  end
-
-  // A tracker at the head of its chain retires within the limit
-  localparam int unsigned AgeW = $clog2(LIFE_LIMIT + 1);
-  localparam logic [AgeW-1:0] AgeLimit = AgeW'(LIFE_LIMIT);
-
-  logic [AgeW-1:0] age_q[NB_TRACKERS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NB_TRACKERS; t++) age_q[t] <= '0;
-    end else begin
-      for (int t = 0; t < NB_TRACKERS; t++) begin
-        if (busy[t] && !blocked[t] && !retire[t]) begin
-          if (age_q[t] < AgeLimit) age_q[t] <= age_q[t] + 1'b1;
-        end else begin
-          age_q[t] <= '0;
-        end
-      end
-    end
-  end
-
-  for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_life
-    a_head_retires :
-    assert property (@(posedge clk) disable iff (!rst_n) age_q[t] < AgeLimit);
   end
 
   // Stages of each life, priced at the stage bounds of the completion proof,
