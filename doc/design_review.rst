@@ -13,7 +13,8 @@ from a reading of the RTL of the memory port and the I/O port, and row M1
 from a reading of the RTL of the modify step and the egress. Rows A1 and A2
 come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
 and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
-from a reading of the maintenance engine and the scrubber. A reading of the line
+from a reading of the maintenance engine and the scrubber. Row C1 is a
+checker bound into the slice that failed on legal input. A reading of the line
 buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
 ``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
 ``nb_ram_sp_staged``) found no fault. Each row
@@ -22,7 +23,7 @@ test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
 given is that of the last CI run (commit ``a7de39b``, see the README),
-except in rows MR2 to MR4, which give single runs of the named tests on the
+except in rows MR2 to MR4 and C1, which give single runs of the named tests on the
 fixed RTL. A
 failing test stays in ``make test`` and is listed in
 ``dv/tests/cases/known_issues.txt``.
@@ -545,6 +546,24 @@ failing test stays in ``make test`` and is listed in
        finds the interrupt and ``RECLAIM_DONE`` of the ended walk, clears
        ``RECLAIM_DONE`` and starts a new walk. Its earlier failure was a
        testbench fault (see below).
+   * - C1
+     - ``NB_PART_WAYMASK(11)`` = 0, ``WRITE_CAP`` = 1 and memory answers
+       every B 2,500 cycles after its AW. Cores 0 to 7 each store to a line
+       of their own and evict it with a dirty WriteBack of partition 11, so
+       all eight go to memory and their WBBs queue for the one write slot.
+       A range clean of another line follows. About 4,100 cycles after the
+       queue forms, ``a_head_retires`` of ``nb_trk_props_chk`` fails for
+       WBB ``trk`` 50, which heads its chain while it waits behind the
+       other writes. The slice itself is right.
+     - Minor
+     - The assertion counted every cycle at the head of a chain against
+       4,096, also cycles spent waiting on memory, which nothing bounds. It
+       is removed from the delivered checker. The same limit is now the
+       testbench watchdog ``nb_head_watchdog``, which a test with slow
+       models raises with ``+head_limit`` (doc/verification.rst, Time
+       limits of the checkers). No other checker has a limit that rests on
+       a neighbour's latency.
+     - ``top_slow_b_write_queue`` RESULTS_C1
 
 Testbench faults
 ================

@@ -611,9 +611,6 @@ the full tracker count.
    * - ``a_one_live_per_line``
      - ``nb_trk_props_chk``, ``nb_trackers``
      - the line rule over all 80 trackers
-   * - ``a_head_retires``
-     - ``nb_trk_props_chk``, ``nb_trackers``
-     - a tracker at the head of its chain retires within 4,096 cycles
    * - ``a_pass_held``, ``a_wake_asks``, ``a_rd_held``, ``a_copy_held``,
        ``a_dat_held``, ``a_rsp_held``, ``a_wr_held``, ``a_mod_held``,
        ``a_io_held``, ``a_retire_held``

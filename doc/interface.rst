@@ -1232,15 +1232,9 @@ every maintenance job whose drain covers it waits too (see `Writes a job
 waits for`_). Other cores can stall once trackers run out.
 
 This specification states no completion time for a request, so rule 10 is
-an assumption and not a latency promise. In every top-level test the
-assertion ``a_head_retires`` of ``nb_trk_props_chk`` fails when a tracker
-stays busy at the head of its line's chain for 4,096 cycles. That check
-rests on rule 10, because the tests hold an answer for at most 3,300 cycles,
-and it leaves 796 cycles for the rest of the operation. This margin holds in
-the tests but is not a bound of the slice. Under full load the other stages of one life can
-take longer (*Formal proofs*, section "Completion bound", prices them at up
-to 1,627 cycles with all 80 trackers busy), so an L2 that uses its full 3,300
-cycles then can trip the check with no fault in the slice.
+an assumption and not a latency promise. Nothing bounds how long memory, the
+I/O master or an L2 outside rule 10 takes either, so no checker delivered
+with the slice limits the time of a whole operation.
 
 Coherence state
 ===============

@@ -61,6 +61,11 @@ initial value.
        wait without error. It keeps the longest waits and counts the cycles
        in which an SNPRSP beat waits while a WB flit or an AXI R beat is
        taken (contention cycles)
+   * - ``nb_head_watchdog``
+     - Bound into ``nb_trackers`` from ``dv/tb/files.f``. A tracker that
+       stays busy at the head of its line's chain for ``+head_limit`` cycles
+       (4,096 unless the test's line sets it) fails the test (see `Time
+       limits of the checkers`_)
    * - ``nb_cover_mon``
      - Cover points seen at the ports (see `Cover points`_)
 
@@ -179,6 +184,75 @@ of ``dv/tests/cases/top_tests.txt``. A failing test that is not fixed yet is
 listed in ``dv/tests/cases/known_issues.txt`` with its reason and does not
 fail the run. Every build carries Verilator's line, branch and cover-point
 counters, so the same run also writes the coverage data (see `Coverage`_).
+
+Time limits of the checkers
+---------------------------
+
+A checker delivered with the slice may limit only the time the slice takes
+on its own. Memory, the I/O master, APB and the L2s beyond rule 10 of the L2
+obligations can take as long as they like, and rule 10 bounds only the L2s'
+snoop answers and CompAcks. Every limit in time in ``rtl/chk`` and in the
+checkers of ``dv/tb`` is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Limit
+     - Where
+     - What it rests on
+   * - ``a_pass_bounded``: a pass leaves the pipe within 5 cycles
+     - ``rtl/chk/nb_trackers_chk.sv`` line 448
+     - The pipe's fixed depth
+   * - ``a_wait_bound``: a line-buffer writer is denied at most once per
+       other writer of its array
+     - ``rtl/chk/nb_line_buf_chk.sv`` line 160
+     - The array's write arbitration, which counts only cycles in which
+       the writer already asks
+   * - ``BREADY`` low at most 4 cycles after a B with an error
+     - ``rtl/chk/nb_mem_port_chk.sv`` line 427
+     - The slice's own ready, which never waits for memory
+   * - The verdict 3 cycles after a halving
+     - ``rtl/chk/nb_learn_chk.sv`` line 31
+     - The learning unit's fixed latency
+   * - An ALU result 3 cycles after its beat
+     - ``rtl/chk/nb_amo_modify_chk.sv`` line 58
+     - The ALU's three stages, which never stall
+   * - An unloaded hit beat on DAT the next cycle
+     - ``rtl/chk/nb_egress_chk.sv`` line 175
+     - The egress register, and only in a cycle with DAT free or DAT ready
+       high
+   * - Beat 1 of a bank's DAT and of a fill the cycle after beat 0
+     - ``rtl/chk/nb_data_array_chk.sv`` lines 67 and 70
+     - The bank's fixed read pipeline
+   * - CompAck taken at once, an SNPRSP beat within 8 cycles
+     - ``dv/tb/nb_accept_chk.sv`` lines 6 and 7
+     - The slice's own acceptance rule (Flow control in doc/interface.rst),
+       which waits for no L2 action
+   * - The initialization walk within 144 cycles
+     - ``dv/tb/nb_reset_port_chk.sv`` line 160
+     - The walk over the slice's own arrays
+   * - A head of a chain retires within ``+head_limit`` cycles
+     - ``dv/tb/nb_head_watchdog.sv`` line 50
+     - The testbench's own L2, memory and I/O models
+
+The other relations in time of ``rtl/chk``, such as read data the cycle after
+its read or an error report the cycle after its event, are fixed latencies of
+the slice's own pipelines and are not listed. No limit of a delivered checker
+rests on rule 10 or on a neighbour's latency. The head limit used to be ``a_head_retires`` in ``nb_trk_props_chk``,
+which counted every cycle in which a tracker headed its chain against 4,096.
+A WBB that waits behind other writes for ``WRITE_CAP`` heads its chain for as
+long as memory takes to answer them, so that assertion failed on legal input
+(``top_slow_b_write_queue``, design review row C1). We did not keep it in the
+checker by counting only the cycles in which a head waits on nothing outside
+the slice, because the tracker file cannot tell those cycles apart. A request
+slot that the memory port does not take may wait for a B or for the port's
+own pipeline, a DAT slot that the egress does not take may wait for the L2's
+DAT ready or for hit data of other requests, and a retry waits for any
+retirement, which may itself wait for memory. So the limit is now a watchdog
+of the testbench, where it is a fact about the models around the slice. At
+4,096 it leaves every earlier test as it was, and a test whose models answer
+more slowly raises it in its line of ``top_tests.txt``.
 
 Reads of a row being written
 ----------------------------

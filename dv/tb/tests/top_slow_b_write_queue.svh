@@ -38,11 +38,12 @@ task automatic top_slow_b_write_queue();
   wait_quiet();
 
   // No ways for the partition, one write at a time. The model counts its
-  // latency from the second W beat, which the slice sends one cycle after
-  // the AW, and shows B one cycle after the write is due.
+  // latency from the last W beat and the B handshake comes a few cycles
+  // after the write is due, so the latency is set 4 short of the AW to B
+  // time.
   reg_write(NB_PART_BASE + 12'(16 * Part), 32'd0);
   reg_write(MemCaps, 32'h0000_0130);
-  u_mem.mem_set_write_latency(BLatency - 2, BLatency - 2);
+  u_mem.mem_set_write_latency(BLatency - 4, BLatency - 4);
 
   // All eight evictions at once
   start = cycle;
