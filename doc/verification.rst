@@ -2095,7 +2095,9 @@ run on a loaded machine, which gave the same outcome for every row.
      - killed (the full flush never reports done)
    * - M22
      - ``top_random_16core``
-     - killed (``a_head_retires`` of the tracker checker)
+     - killed (``a_head_retires`` of the tracker checker, whose limit has
+       since moved, unchanged, to ``nb_head_watchdog``. M22 has not run
+       against the watchdog)
    * - M24
      - ``top_maint_smoke``
      - killed

@@ -17,7 +17,7 @@ module nb_head_watchdog
   // answer, not on the slice. A test whose models are slower raises it with
   // +head_limit=N.
   int unsigned limit = DEFAULT_LIMIT;
-  int unsigned age          [NB_TRACKERS];
+  int unsigned age                   [NB_TRACKERS];
   int unsigned longest;
   int          longest_trk;
 
@@ -49,11 +49,17 @@ module nb_head_watchdog
   for (genvar t = 0; t < NB_TRACKERS; t++) begin : g_head
     a_head_watchdog :
     assert property (@(posedge clk) disable iff (!rst_n) age[t] < limit)
-    else $error("%m: trk %0d has headed its chain for %0d cycles (+head_limit=%0d)", t, age[t], limit);
+    else
+      $error("%m: trk %0d has headed its chain for %0d cycles (+head_limit=%0d)", t, age[t], limit);
   end
 
-  final $display("head watchdog: longest wait at the head of a chain %0d cycles (trk %0d), limit %0d",
-                 longest, longest_trk, limit);
+  final
+    $display(
+        "head watchdog: longest wait at the head of a chain %0d cycles (trk %0d), limit %0d",
+        longest,
+        longest_trk,
+        limit
+    );
 
 endmodule
 
