@@ -185,7 +185,8 @@ figures are at `LLC_SETS=256` in Verilator.
 | Random hits over all banks | at least 90% of a line every two cycles | 100% | `make test` (top_hit_bandwidth) |
 | AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
-| Total hits under sixteen-core traffic against the model replayed in handshake order | within 2% | 1825 against 1804 (1.2%) | `make test` (top_policy_hits) |
+| Total hits under sixteen-core traffic against the model replayed in handshake order, private lines | within 2% | 0.50% to 0.84% over seeds 1 to 4 (1792 against 1778 on seed 1) | `make test` (top_policy_hits) |
+| The same, lines shared by every core, with I/O bursts | within 2% | missed: 2.79% to 5.32% over seeds 1 to 4 (2729 against 2655 on seed 1), and within 0.9% replayed in the order of the answers | `make test` (top_policy_hits_shared) |
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
@@ -196,7 +197,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `77d0fbb`) | `make coverage` |
 | Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,615 s in the CI run on `77d0fbb` | `make mutants` |
-| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps (1,272 s, outside CI). That each life enters only the stages of one of the 23 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 119 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
+| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (1,477 s, outside CI) and to 18 steps in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 86 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Setup at WC before placement, full size, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
 | Cells and macros, full size, final RTL | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
@@ -226,11 +227,13 @@ gives the seed sweeps of earlier RTL and the outcome of every mutant.
 ## Known issues
 
 Tests that fail stay in `make test` and are listed, with their reasons, in
-`dv/tests/cases/known_issues.txt`. The runner reports them as KNOWN-FAIL.
+`dv/tests/cases/known_issues.txt`. The runner reports one as KNOWN-FAIL
+only on its listed seed and with its listed failure message.
 
 | Issue | Reason |
 |---|---|
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
+| Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2.79% to 5.32% more hits over seeds 1 to 4, and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 0.9%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
@@ -238,7 +241,7 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants now run beside `make test`, and the whole run has not been timed since. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
-| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps outside CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
+| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps in CI. The unbounded line proof (`trk_line_pdr`, about 26 minutes) runs outside CI, and CI checks the same properties to 18 steps. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk, and `cp_mem_b_backpressure_held` only from the B pair of top_axi_errors (doc/verification.rst) |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does, but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks their classification only against counts at the ports |
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. tb_maint, the unit testbench of the walks and their queue, checks the deferral and revisit of ways and SF sets at 16 sets. An early revisit may give way to the next sweep slot before it issues, and a squashed revisit stays queued instead of being repeated at once (doc/microarchitecture.rst), so the testbench counts these instead of failing on them |
@@ -246,5 +249,5 @@ Tests that fail stay in `make test` and are listed, with their reasons, in
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle brings two tag or SF errors of different kinds into one cycle. top_error_kinds_same_cycle brings a data single-bit, AXI read, AXI write or protocol error into one cycle with a protocol or I/O error, in eight pairs, but sees that cycle only through the inputs of `nb_regs_chk`, because the ports do not show it. Errors reach the register block a different number of cycles after the transfers that carry them (in that test an R beat with an error 3 cycles after its handshake, a FIXED AR 1 cycle after its own), so an AXI R error and a FIXED AR taken in one cycle would record the I/O error, and the specification does not say which cycle counts. No test pairs a data double-bit, tag or SF error with an AXI, protocol or I/O error, and AXI read and write errors share one line to the register block, so they never meet in one cycle there. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
-| SF inclusion check | The three tests that inject SF double-bit errors skip it. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
+| SF inclusion check | The four tests that inject SF double-bit errors skip it, top_amo_sf_mark_hit to mark the SF set that its atomic meets. Eleven tests carry `+sf_inclusion_empty`, chosen on seed 1, so a sweep seed on which one of them holds a line fails that test. Each of its three branches fails under a deliberate fault (`make sf-faults`, outside CI), but the missing-presence fault is caught by one test line only (top_victim_ahead_of_waiter), because in most tests a later unique request trips another check first. The state just before the final flush of top_flush_under_traffic and top_r7_final_flush is not checked (doc/verification.rst) |
 | Line-buffer checks | `nb_line_buf_chk` does not see two fills granted to one array at once or a wrong row, which tb_line_buf and the proofs `lb_wait_slice` and `lb_wait_unit` cover. The CompAck bound of `nb_accept_chk` cannot fail on this RTL, because ACK ready and REQ ready both rise at the end of the initialization walk. |
