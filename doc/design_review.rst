@@ -592,7 +592,18 @@ failing test stays in ``make test`` and is listed in
        models raises with ``+head_limit`` (doc/verification.rst, Time
        limits of the checkers). No other checker has a limit that rests on
        a neighbour's latency.
-     - ``top_slow_b_write_queue`` RESULTS_C1
+     - ``top_slow_b_write_queue``, run by hand. On the RTL and checkers
+       before the fix, seed 1 stops on ``a_head_retires`` for ``trk`` 50.
+       After it, seeds 1 to 3 pass: every B comes 2,500 cycles after its
+       AW, six writes wait more than 4,096 cycles for their AW, the last B
+       comes 17,521 cycles after the first, ``MAINT_DONE`` follows it and
+       memory holds all eight lines. The watchdog saw 17,523 cycles at the
+       head of a chain, under ``+head_limit=24000``. On a copy of the RTL in
+       which WBB 50 never offers itself for retirement, the watchdog stops
+       ``top_random_16core`` seed 1 for ``trk`` 50 at 4,096 cycles and
+       ``top_slow_b_write_queue`` seed 1 at 24,000. These runs used the
+       trees of ``b8f130b`` and ``e18ab09``, before the merge of the
+       revised tracker flows.
 
 Testbench faults
 ================
