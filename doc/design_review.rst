@@ -13,14 +13,9 @@ from a reading of the RTL of the memory port and the I/O port, and row M1
 from a reading of the RTL of the modify step and the egress. Rows A1 and A2
 come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
 and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
-<<<<<<< HEAD
-from a reading of the maintenance engine and the scrubber. Row CF1 comes
-from a bound checker that failed on legal input, and rows E1 and E2 from a
-reading of every error source of the register block. A reading of the line
-=======
 from a reading of the maintenance engine and the scrubber. Rows CF1 and CF2
-come from bound checkers that failed on legal input. A reading of the line
->>>>>>> h_head
+come from bound checkers that failed on legal input, and rows E1 and E2 from
+a reading of every error source of the register block. A reading of the line
 buffers and the data array (``nb_line_buf``, ``nb_lb_copy``,
 ``nb_lb_fill_fifo``, ``nb_data_array``, ``nb_data_bank``, ``nb_fifo_2in``,
 ``nb_ram_sp_staged``) found no fault. Each row
@@ -29,13 +24,8 @@ test or run that covers it.
 
 Tests are run by ``make test`` unless the row says otherwise, and the state
 given is that of the last CI run (commit ``a7de39b``, see the README),
-<<<<<<< HEAD
-except in rows MR2 to MR4, E1 and E2, which give single runs of the named
-tests on the fixed RTL. A
-=======
-except in rows MR2 to MR4, CF1 and CF2, which give single runs of the named tests on the
-fixed RTL. A
->>>>>>> h_head
+except in rows MR2 to MR4, CF1, CF2, E1 and E2, which give single runs of the
+named tests on the fixed RTL. A
 failing test stays in ``make test`` and is listed in
 ``dv/tests/cases/known_issues.txt``.
 
@@ -586,7 +576,35 @@ failing test stays in ``make test`` and is listed in
        (seed 1) pass with no assertion. ``trk_life_bmc`` on the new harness
        with the old table fails at step 7, and with the new table finds no
        failure in 20 steps (``make formal FORMAL_KNOWN=skip``).
-<<<<<<< HEAD
+   * - CF2
+     - ``NB_PART_WAYMASK(11)`` = 0, ``WRITE_CAP`` = 1 and memory answers
+       every B 2,500 cycles after its AW. Cores 0 to 7 each store to a line
+       of their own and evict it with a dirty WriteBack of partition 11, so
+       all eight go to memory and their WBBs queue for the one write slot.
+       A range clean of another line follows. About 4,100 cycles after the
+       queue forms, ``a_head_retires`` of ``nb_trk_props_chk`` fails for
+       WBB ``trk`` 50, which heads its chain while it waits behind the
+       other writes. The slice itself is right.
+     - Minor
+     - The assertion counted every cycle at the head of a chain against
+       4,096, also cycles spent waiting on memory, which nothing bounds. It
+       is removed from the delivered checker. The same limit is now the
+       testbench watchdog ``nb_head_watchdog``, which a test with slow
+       models raises with ``+head_limit`` (doc/verification.rst, Time
+       limits of the checkers). No other checker has a limit that rests on
+       a neighbour's latency.
+     - ``top_slow_b_write_queue``, run by hand. On the RTL and checkers
+       before the fix, seed 1 stops on ``a_head_retires`` for ``trk`` 50.
+       After it, seeds 1 to 3 pass: every B comes 2,500 cycles after its
+       AW, six writes wait more than 4,096 cycles for their AW, the last B
+       comes 17,521 cycles after the first, ``MAINT_DONE`` follows it and
+       memory holds all eight lines. The watchdog saw 17,523 cycles at the
+       head of a chain, under ``+head_limit=24000``. On a copy of the RTL in
+       which WBB 50 never offers itself for retirement, the watchdog stops
+       ``top_random_16core`` seed 1 for ``trk`` 50 at 4,096 cycles and
+       ``top_slow_b_write_queue`` seed 1 at 24,000. These runs used the
+       trees of ``b8f130b`` and ``e18ab09``, before the merge of the
+       revised tracker flows.
    * - E1
      - The tracker file sends one protocol error per cycle to the register
        block and keeps the rest in a count that saturates at seven, while a
@@ -629,37 +647,6 @@ failing test stays in ``make test`` and is listed in
        reached", with both counters right. ``top_axi_errors`` fails if the B
        after a failed B waits on BREADY, and passes on seed 1.
        ``tb_mem_port`` passes on seeds 1 to 3.
-=======
-   * - CF2
-     - ``NB_PART_WAYMASK(11)`` = 0, ``WRITE_CAP`` = 1 and memory answers
-       every B 2,500 cycles after its AW. Cores 0 to 7 each store to a line
-       of their own and evict it with a dirty WriteBack of partition 11, so
-       all eight go to memory and their WBBs queue for the one write slot.
-       A range clean of another line follows. About 4,100 cycles after the
-       queue forms, ``a_head_retires`` of ``nb_trk_props_chk`` fails for
-       WBB ``trk`` 50, which heads its chain while it waits behind the
-       other writes. The slice itself is right.
-     - Minor
-     - The assertion counted every cycle at the head of a chain against
-       4,096, also cycles spent waiting on memory, which nothing bounds. It
-       is removed from the delivered checker. The same limit is now the
-       testbench watchdog ``nb_head_watchdog``, which a test with slow
-       models raises with ``+head_limit`` (doc/verification.rst, Time
-       limits of the checkers). No other checker has a limit that rests on
-       a neighbour's latency.
-     - ``top_slow_b_write_queue``, run by hand. On the RTL and checkers
-       before the fix, seed 1 stops on ``a_head_retires`` for ``trk`` 50.
-       After it, seeds 1 to 3 pass: every B comes 2,500 cycles after its
-       AW, six writes wait more than 4,096 cycles for their AW, the last B
-       comes 17,521 cycles after the first, ``MAINT_DONE`` follows it and
-       memory holds all eight lines. The watchdog saw 17,523 cycles at the
-       head of a chain, under ``+head_limit=24000``. On a copy of the RTL in
-       which WBB 50 never offers itself for retirement, the watchdog stops
-       ``top_random_16core`` seed 1 for ``trk`` 50 at 4,096 cycles and
-       ``top_slow_b_write_queue`` seed 1 at 24,000. These runs used the
-       trees of ``b8f130b`` and ``e18ab09``, before the merge of the
-       revised tracker flows.
->>>>>>> h_head
 
 Testbench faults
 ================
