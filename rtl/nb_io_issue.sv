@@ -2,9 +2,11 @@
 //
 // We offer one line operation at a time to the arbiter, writes and reads in
 // turn. A squash at P1 offers it again; otherwise its MSHR is bound to its
-// slot and the next one waits until this one has taken effect (its first
-// plan at P4 that is not a retry). Line operations therefore take effect in
-// the order the port split them, and a linked one holds back the rest.
+// slot and the next offer waits for this one's first plan at P4 that is not a
+// retry. A read whose plan snoops takes effect only when the answers are in,
+// so the next line of its burst is held until that MSHR has its data. The
+// write side holds the next line of a burst itself, until the line before it
+// has retired.
 
 module nb_io_issue
   import nb_pkg::*;
@@ -19,6 +21,7 @@ module nb_io_issue
     output logic      issue_wr_take,
     input  logic      rd_issue_valid,
     input  nb_io_op_t rd_issue_op,
+    input  logic      rd_issue_follows,
     output logic      issue_rd_take,
 
     // Arbiter and pipe
@@ -31,6 +34,9 @@ module nb_io_issue
     input  logic          pipe_trk_upd_valid_p4,
     input  nb_trk_t       pipe_trk_upd_id_p4,
     input  nb_trk_plan_t  pipe_trk_upd_plan_p4,
+
+    // Data of the last read that snooped
+    input nb_io_mshr_vec_t trk_io_ready,
 
     // Binding of a slot to its MSHR
     output logic        issue_bind_valid,
@@ -46,19 +52,30 @@ module nb_io_issue
     IssueEffect
   } nb_io_issue_state_e;
 
-  nb_io_issue_state_e state_q;
-  nb_io_op_t          op_q;
-  nb_trk_t            mshr_q;
-  logic               read_turn_q;
-  logic               pick_read;
-  logic               pick_any;
-  logic               p1_mine;
-  logic               p1_squash;
-  logic               effect;
+  nb_io_issue_state_e                 state_q;
+  nb_io_op_t                          op_q;
+  nb_trk_t                            mshr_q;
+  logic                               read_turn_q;
+  logic                               read_wait_q;
+  logic               [NB_MSHR_W-1:0] read_wait_mshr_q;
+  logic                               read_held;
+  logic                               read_offer;
+  logic                               read_done;
+  logic                               pick_read;
+  logic                               pick_any;
+  logic                               p1_mine;
+  logic                               p1_squash;
+  logic                               effect;
+
+  // Beat order of reads: the next line of a burst waits for the snoops of
+  // the line before it
+  assign read_held = rd_issue_follows && read_wait_q;
+  assign read_offer = rd_issue_valid && !read_held;
+  assign read_done = read_wait_q && trk_io_ready[read_wait_mshr_q];
 
   // Writes and reads take turns when both wait
-  assign pick_read = rd_issue_valid && (read_turn_q || !wr_issue_valid);
-  assign pick_any = (state_q == IssueIdle) && (wr_issue_valid || rd_issue_valid);
+  assign pick_read = read_offer && (read_turn_q || !wr_issue_valid);
+  assign pick_any = (state_q == IssueIdle) && (wr_issue_valid || read_offer);
 
   assign issue_wr_take = pick_any && !pick_read;
   assign issue_rd_take = pick_any && pick_read;
@@ -111,6 +128,18 @@ module nb_io_issue
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q      <= 1'b0;
+      read_wait_mshr_q <= '0;
+    end else if (effect && (op_q.op == NB_OP_IO_READ)) begin
+      read_wait_q      <= (pipe_trk_upd_plan_p4.snoop_targets != '0);
+      read_wait_mshr_q <= mshr_q[NB_MSHR_W-1:0];
+    end else if (read_done) begin
+      read_wait_q <= 1'b0;
     end
   end
 

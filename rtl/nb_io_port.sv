@@ -105,6 +105,7 @@ module nb_io_port
   logic                              issue_wr_take;
   logic                              rd_issue_valid;
   nb_io_op_t                         rd_issue_op;
+  logic                              rd_issue_follows;
   logic                              issue_rd_take;
   logic                              issue_bind_valid;
   nb_io_slot_t                       issue_bind_slot;
@@ -181,6 +182,7 @@ module nb_io_port
       .rd_slot_take      (rd_slot_take),
       .rd_issue_valid    (rd_issue_valid),
       .rd_issue_op       (rd_issue_op),
+      .rd_issue_follows  (rd_issue_follows),
       .issue_rd_take     (issue_rd_take),
       .issue_rd_bound    (issue_rd_bound),
       .issue_rd_mshr     (issue_bind_mshr),
@@ -204,6 +206,7 @@ module nb_io_port
       .issue_wr_take        (issue_wr_take),
       .rd_issue_valid       (rd_issue_valid),
       .rd_issue_op          (rd_issue_op),
+      .rd_issue_follows     (rd_issue_follows),
       .issue_rd_take        (issue_rd_take),
       .io_arb_valid         (io_arb_valid),
       .io_arb_op            (io_arb_op),
@@ -214,6 +217,7 @@ module nb_io_port
       .pipe_trk_upd_valid_p4(pipe_trk_upd_valid_p4),
       .pipe_trk_upd_id_p4   (pipe_trk_upd_id_p4),
       .pipe_trk_upd_plan_p4 (pipe_trk_upd_plan_p4),
+      .trk_io_ready         (trk_io_ready),
       .issue_bind_valid     (issue_bind_valid),
       .issue_bind_slot      (issue_bind_slot),
       .issue_bind_mshr      (issue_bind_mshr),

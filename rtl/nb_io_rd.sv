@@ -42,6 +42,7 @@ module nb_io_rd
     // Line operations toward the issue unit, and the MSHR each one got
     output logic      rd_issue_valid,
     output nb_io_op_t rd_issue_op,
+    output logic      rd_issue_follows,
     input  logic      issue_rd_take,
     input  logic      issue_rd_bound,
     input  nb_trk_t   issue_rd_mshr,
@@ -140,6 +141,7 @@ module nb_io_rd
   logic          gen_push;
   logic          op_valid_q;
   nb_io_op_t     op_q;
+  logic          op_follows_q;
   logic          split_done;
 
   assign split = entry_q[split_q];
@@ -158,6 +160,7 @@ module nb_io_rd
       split_line_q    <= '0;
       op_valid_q      <= 1'b0;
       op_q            <= '0;
+      op_follows_q    <= 1'b0;
     end else begin
       if (split_done) begin
         split_q         <= split_q + 1'b1;
@@ -176,14 +179,16 @@ module nb_io_rd
             full: 1'b0,
             slot: slot_rd_id
         };
+        op_follows_q <= split_started_q;
       end else if (issue_rd_take) begin
         op_valid_q <= 1'b0;
       end
     end
   end
 
-  assign rd_issue_valid = op_valid_q;
-  assign rd_issue_op    = op_q;
+  assign rd_issue_valid   = op_valid_q;
+  assign rd_issue_op      = op_q;
+  assign rd_issue_follows = op_follows_q;
 
   // MSHRs of issued line operations, in order
   localparam int unsigned MshrDepth = NB_IO_SLOTS;

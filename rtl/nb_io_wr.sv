@@ -5,8 +5,9 @@
 // time, and each finished line is written to the write staging RAM under an
 // I/O slot and offered as a line operation. A burst answers B once all its
 // line operations have retired, in AW order. A line operation may issue only
-// when no older burst of its AWID still has line operations in flight, which
-// keeps writes of one ID visible in order.
+// when no older burst of its AWID still has line operations in flight, and
+// only once the line operation before it in its own burst has retired, so
+// writes take effect in AW order per ID and in beat order within a burst.
 
 module nb_io_wr
   import nb_pkg::*;
@@ -242,7 +243,12 @@ module nb_io_wr
     end
   end
 
-  assign wr_issue_valid = op_valid_q && !older_busy;
+  // Beat order: the counter of the line's own burst includes this line, so
+  // anything above one is an earlier line of the burst that has not retired
+  logic earlier_busy;
+
+  assign earlier_busy   = (entry_ops_q[op_burst_q] != OpsW'(1));
+  assign wr_issue_valid = op_valid_q && !older_busy && !earlier_busy;
   assign wr_issue_op    = op_q;
 
   // ---------------------------------------------------------------------------

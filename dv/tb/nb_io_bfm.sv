@@ -59,6 +59,7 @@ module nb_io_bfm
     logic [NB_IO_ID_W-1:0]     id;
     nb_addr_t                  addr;
     logic [7:0]                len;
+    logic [2:0]                size;
     logic [1:0]                burst;
     logic [NB_IO_AWUSER_W-1:0] user;
   } address_req_t;
@@ -185,10 +186,25 @@ module nb_io_bfm
                                input bit stash, input nb_part_t part,
                                input logic [NB_IO_ID_W-1:0] id, input logic [1:0] burst,
                                output int ticket);
+    io_write_post_sized(address, bytes, data, stash, part, id, burst, BEAT_SHIFT, ticket);
+  endtask
+
+  // The same with beats of 2^size bytes. Narrow beats are built for INCR only.
+  task automatic io_write_post_sized(input nb_addr_t address, input int bytes,
+                                     input logic [7:0] data[$], input bit stash,
+                                     input nb_part_t part, input logic [NB_IO_ID_W-1:0] id,
+                                     input logic [1:0] burst, input int size, output int ticket);
     address_req_t request;
     outstanding_t wait_entry;
     int beats;
-    beats = burst_beats(address, bytes, burst);
+    int unit;
+    nb_addr_t aligned;
+    unit = 1 << size;
+    aligned = address & ~nb_addr_t'(unit - 1);
+    if (size == BEAT_SHIFT) beats = burst_beats(address, bytes, burst);
+    else beats = (int'(address - aligned) + bytes + unit - 1) / unit;
+    if (size > BEAT_SHIFT || (size != BEAT_SHIFT && burst != BURST_INCR))
+      fail($sformatf("write of beat size %0d with burst %0d", size, burst));
     check_burst("write", address, bytes, burst, beats);
     if (data.size() < bytes) fail($sformatf("write of %0d bytes given %0d", bytes, data.size()));
     ticket = next_ticket++;
@@ -196,18 +212,25 @@ module nb_io_bfm
     request.id = id;
     request.addr = address;
     request.len = 8'(beats - 1);
+    request.size = 3'(size);
     request.burst = burst;
     request.user = {part, stash};
     for (int beat = 0; beat < beats; beat++) begin
       write_beat_t entry;
+      nb_addr_t container;
+      container = aligned + nb_addr_t'(beat * unit);
       entry.burst_seq = 32'(aw_posted);
       entry.data = '0;
       entry.strb = '0;
       entry.last = beat == beats - 1;
       for (int lane = 0; lane < BEAT_BYTES; lane++) begin
         int offset;
-        if (burst == BURST_INCR) offset = beat * BEAT_BYTES + lane - int'(address[BEAT_SHIFT-1:0]);
-        else offset = beat * BEAT_BYTES + lane;
+        nb_addr_t lane_address;
+        lane_address = {container[NB_ADDR_W-1:BEAT_SHIFT], BEAT_SHIFT'(lane)};
+        if (burst != BURST_INCR) offset = beat * BEAT_BYTES + lane;
+        else if (lane_address < container || lane_address >= container + nb_addr_t'(unit))
+          offset = -1;
+        else offset = int'(lane_address - address);
         if (offset >= 0 && offset < bytes) begin
           entry.data[8*lane+:8] = data[offset];
           entry.strb[lane] = 1'b1;
@@ -254,6 +277,7 @@ module nb_io_bfm
     request.id = id;
     request.addr = address;
     request.len = 8'(beats - 1);
+    request.size = 3'(BEAT_SHIFT);
     request.burst = burst;
     request.user = '0;
     wait_entry.ticket = 32'(ticket);
@@ -417,7 +441,7 @@ module nb_io_bfm
         io_slice_awid <= aw_queue[0].id;
         io_slice_awaddr <= aw_queue[0].addr;
         io_slice_awlen <= aw_queue[0].len;
-        io_slice_awsize <= 3'(BEAT_SHIFT);
+        io_slice_awsize <= aw_queue[0].size;
         io_slice_awburst <= aw_queue[0].burst;
         io_slice_awuser <= aw_queue[0].user;
         aw_busy = 1'b1;
