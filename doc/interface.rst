@@ -2006,9 +2006,19 @@ Only INCR bursts with ``size`` 0 to 5 are served. The first beat's address is
 2^size) + i x 2^size. A beat covers the 32-byte window that contains its
 address, and byte j of the data bus is byte j of that window. A write beat
 writes the bytes of its window whose ``wstrb`` bits are set. Consecutive
-beats that fall into one 64-byte line form one line operation, and the line
-operations of a burst take effect in beat order. A burst that crosses a 4 KiB
-boundary is handled as addressed.
+beats that fall into one 64-byte line form one line operation. A burst that
+crosses a 4 KiB boundary is handled as addressed.
+
+The line operations of a burst take effect in beat order. A write line
+operation takes effect only after the one before it in its burst has every
+snoop answer and its data in place, in the LLC or handed to the memory port.
+A read line operation takes effect only after the one before it in its burst
+has its snoop answer, when it snoops. For example, when one burst writes
+lines A and B and core 0 answers the snoop for A late, no core or I/O read
+returns the new B before core 0's answer has arrived. When a stash writes
+the last byte of A and the first bytes of B into a partition with room for
+one line, A takes that line and B goes to memory, whichever merge read
+memory answers first.
 
 A WRAP or FIXED burst, the reserved burst type or a ``size`` above 5 is an
 I/O error. For a write, every W beat is accepted and discarded and B carries
