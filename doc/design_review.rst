@@ -10,7 +10,8 @@ changes to the architecture, rows T1 to T5 from a review of the payload
 store of the tracker file (see the microarchitecture), and rows L1 to L3 from
 a review of the rotating write priority of the line buffers. Row P1 comes
 from a reading of the RTL of the memory port and the I/O port, and row M1
-from a reading of the RTL of the modify step and the egress. Rows A1 and A2
+from a reading of the RTL of the modify step and the egress. Row P2 is a
+fault of the I/O port found after those readings. Rows A1 and A2
 come from a reading of the RTL of the ingress and the P0 arbiter, rows Q1
 and Q2 from a reading of the tag pipeline's plan logic, and rows MR1 to MR4
 from a reading of the maintenance engine and the scrubber. A reading of the line
@@ -369,6 +370,30 @@ failing test stays in ``make test`` and is listed in
        ``nb_io_port_chk`` asserts, from the AW and AR ports, that every
        refused burst and every reserved atomic or WB class is reported on
        its own line in the next cycle and that nothing else is.
+   * - P2
+     - Core 0 holds line A in M and answers snoops 600 cycles late. One write
+       burst (AWID 3, AWLEN 3, AWSIZE 5) writes all of A and then all of the
+       next line B. The issue unit offered B's line operation once A's had
+       made its first pass, so B took effect and a read of B returned the new
+       data about 400 cycles before core 0 answered for A. Core 0 could see
+       the new B and still its own old A. In the same way a partial stash of
+       the end of A and the start of B at a partition limit of one line
+       allocated B and sent A to memory when memory answered B's merge read
+       first.
+     - Serious
+     - The write side offers the next line of a burst only after the line
+       before it has retired, and a read that follows a snooping read of its
+       burst waits until that read has its data (see the microarchitecture).
+       ``nb_io_port_chk`` asserts both rules.
+     - ``top_io_burst_snoop_order`` builds the write case with I/O reads and
+       then core reads of B as the poll, and ``top_io_burst_alloc_order`` the
+       stash case. Both failed on the RTL before the fix on seeds 1 to 3 and
+       pass with it on seed 1 in single runs outside CI.
+       ``top_io_read_burst_order`` (a read burst over A and B while core 0
+       stores to B and then to A) passes with the fix on seed 1. Before the
+       fix it failed with "window not reached", because the earlier read of
+       B kept its MSHR until A's data was read out, so core 0 could not
+       store to B before answering for A.
    * - M1
      - An atomic that misses in an LLC set with a damaged mark, or finds no
        SF entry in an SF set with one, has ``force_poison`` in its plan. The
