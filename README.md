@@ -245,7 +245,7 @@ only on its listed seed and with its listed failure message.
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, and `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk (doc/verification.rst) |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does, but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks their classification only against counts at the ports |
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. tb_maint, the unit testbench of the walks and their queue, checks the deferral and revisit of ways and SF sets at 16 sets. An early revisit may give way to the next sweep slot before it issues, and a squashed revisit stays queued instead of being repeated at once (doc/microarchitecture.rst), so the testbench counts these instead of failing on them |
-| I/O issue rate | The I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. No I/O throughput is specified |
+| I/O issue rate | The I/O slave issues one line operation at a time and waits until it has taken effect, about one line every five to six cycles. A write line operation of a burst also waits until the one before it in the burst has retired, and a read that follows a snooping read of its burst waits for that read's data, so the line operations of a burst take effect in beat order. While a write line waits, W beats of later bursts wait too, because the write side holds one line at a time. No I/O throughput is specified |
 | Power-on reset checks | The testbench checks that the ports are quiet in reset from the second rising edge after power-on. In simulation the slice's internal reset net can start high from a random initial value and clear its flops only at the first edge, which a level-sensitive reset in silicon does at once |
 | First-error record | Two error events of different kinds in one cycle record the lower kind code (doc/interface.rst). top_first_error_same_cycle brings two tag or SF errors of different kinds into one cycle. top_error_kinds_same_cycle brings a data single-bit, AXI read, AXI write or protocol error into one cycle with a protocol or I/O error, in eight pairs, but sees that cycle only through the inputs of `nb_regs_chk`, because the ports do not show it. Errors reach the register block a different number of cycles after the transfers that carry them (in that test an R beat with an error 3 cycles after its handshake, a FIXED AR 1 cycle after its own), so an AXI R error and a FIXED AR taken in one cycle would record the I/O error, and the specification does not say which cycle counts. No test pairs a data double-bit, tag or SF error with an AXI, protocol or I/O error. AXI read and write errors have lines of their own, and top_axi_error_lines_same_cycle brings them into one cycle there. `nb_regs_chk` asserts the rule in every top-level test |
 | I/O reads and writes | A master that holds RREADY low until its own writes complete can stop its writes once reads hold every `IO_CAP` slot, so doc/interface.rst requires the I/O master to take R beats without waiting for its writes. No test builds that master |
