@@ -390,9 +390,10 @@ failing test stays in ``make test`` and is listed in
      - ``top_io_burst_snoop_order`` builds the write case with I/O reads and
        then core reads of B as the poll, and ``top_io_burst_alloc_order`` the
        stash case. Both failed on the RTL before the fix on seeds 1 to 3 and
-       pass with it on seed 1 in single runs outside CI.
+       pass with it on seeds 1 to 3 in single runs outside CI.
        ``top_io_read_burst_order`` (a read burst over A and B while core 0
-       stores to B and then to A) passes with the fix on seed 1. Before the
+       stores to B and then to A) passes with the fix on seeds 1 to 3, and
+       ``top_io_random`` on seeds 1 to 3. Before the
        fix it failed with "window not reached", because the earlier read of
        B kept its MSHR until A's data was read out, so core 0 could not
        store to B before answering for A.
