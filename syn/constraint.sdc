@@ -82,6 +82,12 @@ set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 # an encoded ID, which counts no more gate levels than its old path from
 # p4_head, so p4_match keeps 1,700 ps. Only make synth times the glue.
 #
+# The P4 outputs of nb_decide leave the tag pipeline without a register, so
+# they get crossings too. Synthesized alone, nb_decide delivers alloc_rec and
+# alloc_plan at about 1,130 ps, alloc_valid at 1,520 ps, upd_plan at 1,630 ps
+# and the bank and credit outputs by 1,590 ps, all from look. flush_active is
+# a few gates after flops of nb_maint and arrives at 330 ps.
+#
 # unit, direction, crossing time (ps), ports
 set crossings {
   nb_tag_lookup  in   150 {*}
@@ -97,8 +103,15 @@ set crossings {
 
   nb_decide      in   150 {valid op* rec* fwd fwd_wbb* llc_row* sf_row* llc_ce* llc_ue* sf_ce* sf_ue*
                            llc_mark sf_mark llc_busy* sf_busy*}
+  nb_decide      in   600 {flush_active}
   nb_decide      in   750 {look* reclaim_evict}
-  nb_decide      out 1900 {llc_next* maint_result*}
+  nb_decide      out  900 {upd_valid}
+  nb_decide      out 1100 {err err_cnt* err_valid}
+  nb_decide      out 1400 {alloc_rec* alloc_plan*}
+  nb_decide      out 1750 {alloc_valid}
+  nb_decide      out 1850 {upd_plan*}
+  nb_decide      out 1900 {llc_next* maint_result* spare_free}
+  nb_decide      out 2000 {bank_valid* bank_req* credit_valid credit_egress credit_bankq*}
   nb_decide      out 2900 {sf_next* llc_mark_next sf_mark_next pointer_move pointer_next* maint_valid
                            lrn_valid lrn*}
 
