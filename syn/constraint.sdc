@@ -100,66 +100,105 @@ set crossings {
   nb_part        in  1900 {p4_llc_new* p4_walk_busy}
   nb_part        out  350 {part_mask_p3*}
   nb_part        out  650 {part_at_limit_p4 part_walk_full_p4}
+  nb_part        in   400 {reg_part_limit reg_part_mask}
+  nb_part        in  1600 {recount_commit}
+  nb_part        in  1850 {recount_start}
+  nb_part        out  400 {part_reg_occ}
 
   nb_decide      in   150 {valid op* rec* fwd fwd_wbb* llc_row* sf_row* llc_ce* llc_ue* sf_ce* sf_ue*
                            llc_mark sf_mark llc_busy* sf_busy*}
   nb_decide      in   600 {flush_active}
-  nb_decide      in   750 {look* reclaim_evict}
+  nb_decide      in   750 {reclaim_evict}
+  nb_decide      in   850 {look*}
   nb_decide      out  900 {upd_valid}
   nb_decide      out 1100 {err err_cnt* err_valid}
-  nb_decide      out 1400 {alloc_rec* alloc_plan*}
-  nb_decide      out 1750 {alloc_valid}
-  nb_decide      out 1850 {upd_plan*}
+  nb_decide      out 1450 {alloc_rec* alloc_plan*}
+  nb_decide      out 1850 {alloc_valid}
   nb_decide      out 1900 {llc_next* maint_result* spare_free}
+  nb_decide      out 1950 {upd_plan*}
   nb_decide      out 2000 {bank_valid* bank_req* credit_valid credit_egress credit_bankq*}
   nb_decide      out 2900 {sf_next* llc_mark_next sf_mark_next pointer_move pointer_next* maint_valid
                            lrn_valid lrn*}
 
-  nb_trk_table   in   400 {snp_busy* succ_p1_id*}
-  nb_trk_table   in  1100 {ing_alloc* ing_ready* upd p4_alloc*
-                           rd_done* wr_done* dat_done* bank_rd_done* copy_done* bank_wr_done* mod_done*
-                           p1_rearm* p1_link* p1_enter* p1_fwd succ_p1 pin}
+  nb_trk_table   in   400 {snp_busy* succ_p1_id* answer_msg* io_done*}
+  nb_trk_table   in  1100 {ing_ready* rd_done* wr_done* dat_done* bank_rd_done* copy_done* bank_wr_done*
+                           mod_done*}
+  nb_trk_table   in  1200 {upd}
+  nb_trk_table   in  1300 {ing_alloc*}
+  nb_trk_table   in  1450 {p4_rec* p4_plan*}
   nb_trk_table   in  1600 {ack answer}
-  nb_trk_table   in  2000 {arb_rec*}
-  nb_trk_table   in  2200 {succ_p4 succ_p4_id* displace* p4_block* succ_ins
-                           trail_set* trail_clr* release_now* unblock* unpin* retire_any retire_recent
-                           rd_load* copy_load* dat_load* rsp_load* wr_load* rsp_fire* snp_sent
-                           snp_sent_core*}
-  nb_trk_table   in  2300 {arb_alloc* spare_take* grant*}
+  nb_trk_table   in  1750 {ing_rec*}
+  nb_trk_table   in  1950 {upd_plan*}
+  nb_trk_table   in  2000 {arb_rec* p1_fwd_wbb*}
+  nb_trk_table   in  2050 {mod_load*}
+  nb_trk_table   in  2150 {p4_alloc*}
+  nb_trk_table   in  2200 {p1_rearm* p1_link* p1_enter* p1_fwd succ_p1 pin rd_load* copy_load* dat_load*
+                           rsp_load* wr_load* rsp_fire* snp_sent snp_sent_core*}
+  nb_trk_table   in  2300 {arb_alloc* spare_take* grant* release_now* retire_any retire_recent}
+  nb_trk_table   in  2550 {succ_p4 succ_p4_id* displace* p4_block* succ_ins unblock* trail_set* trail_clr*}
+  nb_trk_table   in  2700 {unpin*}
   nb_trk_table   out  400 {*}
   nb_trk_table   out 1000 {retire_ok* fwd_ok* snoops_done* data_ready* want_* io_ready* ack_expect*
                            dat_hdr* rsp_msg*}
-  nb_trk_table   out 1700 {fwd_release*}
+  nb_trk_table   out 2550 {fwd_release*}
 
+  nb_trk_cam     in   150 {p1_valid p1_line* p1_id* p4_id*}
   nb_trk_cam     in   400 {in_cam* succ_valid* line*}
   nb_trk_cam     in  1000 {fwd_ok*}
-  nb_trk_cam     out 1600 {p1_match*}
-  nb_trk_cam     out 1700 {p4_match*}
+  nb_trk_cam     in  1450 {p4_line*}
+  nb_trk_cam     in  1850 {p4_valid}
+  nb_trk_cam     out 1100 {p1_match* p1_hit p1_tail*}
+  nb_trk_cam     out 1450 {p1_fwd}
+  nb_trk_cam     out 2300 {p4_match*}
 
   nb_trk_complete in  400 {line* copy_src* dat_poison*}
   nb_trk_complete in 1000 {want_* dat_hdr* rsp_msg*}
   nb_trk_complete out 1800 {rsp_id*}
   nb_trk_complete out 2200 {rd_load* copy_load* dat_load* rsp_load* wr_load*}
+  nb_trk_complete in   400 {mem_trk_rd_ready}
+  nb_trk_complete out  400 {trk_egr_dat_valid trk_egr_rsp_valid trk_lb_copy_valid
+                           trk_mem_rd_valid trk_mem_wr_valid}
 
   nb_snoop_engine in  400 {trk_snp_line*}
+  nb_snoop_engine in 1850 {trk_snp_load_valid*}
+  nb_snoop_engine in 1950 {trk_snp_load_targets* trk_snp_load_op*}
   nb_snoop_engine out 400 {snp_trk_busy*}
   nb_snoop_engine out 1900 {snp_trk_sent*}
 
   nb_trk_alloc   in   400 {mshr_busy* wbb_busy* mshr_of_core* mshr_core*}
-  nb_trk_alloc   in  2200 {mshr_free mshr_free_count* wbb_free wbb_free_count*}
-  nb_trk_alloc   in  2300 {mshr_take* take_core* wbb_take*}
+  nb_trk_alloc   in  2300 {mshr_free mshr_free_count* wbb_free wbb_free_count* mshr_take* take_core*
+                           wbb_take*}
+  nb_trk_alloc   out  400 {core_busy ing_avail ing_id mshr_free_cnt spare_avail spare_id}
 
   nb_trk_req_store in 400 {p1_alloc_q p1_grant_q p1_id_q* rec_op* rec_core* rec_txn* cleanup_core* wbb_rec*}
   nb_trk_req_store in 2000 {arb_trk_*}
 
   nb_trk_errors  in  1600 {ack_err answer_err}
+  nb_trk_errors  out  400 {trk_reg_err_valid}
 
   nb_issue_arb   in   400 {ing_arb* io_arb* trk_arb* maint_arb* scrub_arb* egr_arb* dat_arb*
                            pipe_all_init_done}
   nb_issue_arb   out 2000 {arb_pipe_valid_p0 arb_pipe_op_p0* arb_trk_*}
+  nb_issue_arb   in  1600 {pipe_all_p1_result}
+  nb_issue_arb   in  2000 {pipe_arb_credit_bankq_p4 pipe_arb_credit_egress_p4
+                           pipe_arb_credit_valid_p4}
 }
 
-foreach {unit direction time patterns} $crossings {
+set slice_crossings {
+  nb_data_bank   in  2000 {pipe_dat_req_p4* pipe_dat_req_valid_p4*}
+  nb_regs        in  1100 {pipe_reg_err_cnt_p4* pipe_reg_err_p4* pipe_reg_err_valid_p4}
+  nb_maint       in  1450 {pipe_trk_alloc_rec_p4*}
+  nb_maint       in  1600 {pipe_all_p1_result*}
+  nb_maint       in  1850 {pipe_trk_alloc_valid_p4}
+  nb_maint       out  600 {maint_pipe_flush_active}
+  nb_io_port     in  1600 {pipe_all_p1_result*}
+  nb_io_port     in  1900 {trk_io_retire*}
+  nb_io_port     in  1950 {pipe_trk_upd_plan_p4*}
+  nb_ingress     in  1600 {pipe_all_p1_result*}
+  nb_scrub       in  1600 {pipe_all_p1_result*}
+}
+
+foreach {unit direction time patterns} [concat $crossings $slice_crossings] {
   if {$::env(DESIGN_NAME) ne $unit} {
     continue
   }
