@@ -52,41 +52,52 @@ set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 # or between a part and a stage register of its parent, gets a crossing time
 # instead of the 900 ps above: the input that receives the signal is delayed
 # by that time and the output that drives it by the rest of the cycle, so the
-# two parts' shares add up to one cycle. Ports of the slice keep 900 ps. The
-# times come from the parts synthesized alone (doc/physical.rst). A stage
-# register of the parent is taken at 150 ps on its output and 100 ps before
-# its clock on its input. A register of a part gets 400 ps (350 in nb_part)
-# to reach the edge of its die, whose pins are far from its logic.
+# two parts' shares add up to one cycle. Where glue of the parent lies between
+# them, the input's time is later by what the glue takes. The times come from
+# the parts synthesized alone (doc/physical.rst). A stage register of the
+# parent is taken at 150 ps on its output and 100 ps before its clock on its
+# input. A register of a part gets 400 ps (350 in nb_part) to reach the edge
+# of its die, whose pins are far from its logic. An unregistered port between
+# a part and another unit of the slice gets a crossing on both sides as well
+# (slice_crossings below). The other ports of the slice keep 900 ps.
 #
 # The P0 arbiter is laid out whole, yet its inputs are flops of their
 # source units (the ingress picks one of two entry flops), apart from the P1
-# outcome, the P4 credit return and the pipe's port flags. Those keep 900 ps
-# and the others get the 400 ps of a part's register. The pipe operation
-# crosses to the tag pipeline at 2,000 ps, which leaves the pipeline the
-# 909 ps it needs from arb_pipe_op_p0 to its RAM pins.
+# outcome, the P4 credit return and the pipe's port flags. The first two
+# cross at 1,600 and 2,000 ps, the port flags keep 900 ps and the others get
+# the 400 ps of a part's register. The pipe operation crosses to the tag
+# pipeline at 2,000 ps, which leaves the pipeline the 909 ps it needs from
+# arb_pipe_op_p0 to its RAM pins.
 #
 # The arbiter's outputs to the trackers (arb_trk_*) cross at 2,000 ps as
 # well, and the events that nb_trackers decodes from them (arb_alloc,
 # spare_take and grant of the table, the take inputs of nb_trk_alloc) at
-# 2,300 ps. They used to reach the table at 1,100 ps, although the arbiter
-# needs about 1,030 ps of logic to them. In the synthesized 256 KiB slice the
-# decode takes up to 282 ps, and after it the table can take them up to
-# 2,560 ps, nb_trk_alloc up to 2,507 ps and nb_trk_req_store up to 2,537 ps
-# (from arb_trk_pass_id_p0), before wires. The placed and clocked arbiter
-# delivers them 126 ps before its 2,000 ps.
+# 2,300 ps. In the synthesized 256 KiB slice the decode takes up to 282 ps,
+# and after it the table can take them up to 2,560 ps, nb_trk_alloc up to
+# 2,507 ps and nb_trk_req_store up to 2,537 ps (from arb_trk_pass_id_p0),
+# before wires. The placed and clocked arbiter delivers them 126 ps before
+# its 2,000 ps.
 #
-# The CAM's P4 port hands only its match to nb_trackers, which picks the head
-# of the chain itself. The head's encode no longer fits between p4_line
-# (900 ps) and the 1,700 ps crossing in the CAM's layout. The glue reads the
-# head's retirement and successor with one-hot selects instead of muxes on
-# an encoded ID, which counts no more gate levels than its old path from
-# p4_head, so p4_match keeps 1,700 ps. Only make synth times the glue.
+# The P1 lookup of the CAM starts at the stage register p1_op_q, so its line,
+# valid and ID cross at 150 ps. The P1 outcome built from its hit then
+# reaches the table's P1 events through 500 to 840 ps of glue and its
+# retirement and chain inputs through up to 1,270 ps, which is why those
+# inputs sit at 2,200 to 2,550 ps.
 #
-# The P4 outputs of nb_decide leave the tag pipeline without a register, so
-# they get crossings too. Synthesized alone, nb_decide delivers alloc_rec and
-# alloc_plan at about 1,130 ps, alloc_valid at 1,520 ps, upd_plan at 1,630 ps
-# and the bank and credit outputs by 1,590 ps, all from look. flush_active is
-# a few gates after flops of nb_maint and arrives at 330 ps.
+# The P4 outputs of nb_decide leave the tag pipeline without a register.
+# Synthesized alone with look at 850 ps, nb_decide delivers alloc_rec and
+# alloc_plan at about 1,230 ps, alloc_valid at 1,620 ps, upd_plan at
+# 1,730 ps and the bank and credit outputs by 1,700 ps. look arrives from
+# part_at_limit_p4 (650 ps) through a 188 ps select, and flush_active is a few
+# gates after flops of nb_maint (330 ps).
+#
+# Two P4 paths do not fit the cycle as the parts and the glue are now, and
+# their crossings give each part its own need so that the shortfall is left
+# to the glue. alloc_valid qualifies the CAM's P4 match (p4_valid), and the
+# glue then needs up to 780 ps from p4_match to the table's chain inputs
+# (succ_p4 and the rest, 2,550 ps). upd_plan and alloc_valid reach
+# fwd_release in the table, whose glue to unpin takes 570 ps. Only make synth
+# times these paths whole.
 #
 # unit, direction, crossing time (ps), ports
 set crossings {
