@@ -1823,8 +1823,10 @@ output that drives it an output delay of 3,000 ps less t, so the driver's
 share ends where the receiver's begins. A stage register of the parent
 launches at 150 ps and must see its data 100 ps before the clock. A register
 of a part gets 400 ps (350 ps in ``nb_part``) to reach a crossing, because
-its pins lie far from its logic. Ports of the slice keep the 900 ps model,
-whose crossings only ``make synth`` times whole.
+its pins lie far from its logic. An unregistered port between a part and
+another unit of the slice gets a crossing on both sides too (see `Ports that
+leave a unit without a register`_). The other ports of the slice keep the
+900 ps model, whose crossings only ``make synth`` times whole.
 
 The times come from the worst paths of the parts synthesized alone, read
 with ``report_checks`` from their synthesized netlists, and each leaves the
@@ -1850,12 +1852,12 @@ out, and its share is what is left.
    * - tracker table flops to the CAM, ``p4_match`` through the head and
        last-member picks of the glue to the table's ``succ_p4``,
        ``displace`` and ``succ_ins``
-     - 400, 1,700, 2,200
-     - CAM 488 from ``line``, 441 from ``p4_line`` (a slice port at 900),
-       table at most 364 from any input
+     - 400, 2,300, 2,550
+     - CAM 488 from ``line``, 441 from ``p4_line`` (1,450), 276 from
+       ``p4_valid`` (1,850), table at most 257 from any of these inputs
    * - table ``retire_ok`` to the retirement picks to ``release_now`` and
        ``unblock``
-     - 1,000, 2,200
+     - 1,000, 2,300 and 2,550
      - table 400 to ``retire_ok`` (at 8 and 8), 296 from ``snp_busy``
    * - table ``want_*`` to the slot picks of ``nb_trk_complete`` to the
        load vectors
@@ -1865,9 +1867,9 @@ out, and its share is what is left.
    * - snoop engine flops to its pick to ``snp_trk_sent_*`` to the table
      - 1,900, 2,200
      - snoop engine 1,677 to ``snp_trk_sent_core``
-   * - slice ports of the plans to ``fwd_release`` to the unpin events
-     - 900, 1,700, 2,200
-     - table 240 from ``p4_alloc``, 221 from the plans
+   * - P4 plans of ``nb_decide`` to ``fwd_release`` to the unpin events
+     - 1,450 and 1,950, 2,550, 2,700
+     - table 252 from ``p4_alloc``, 218 from ``upd_plan``
    * - arbiter inputs from flops of their units to ``arb_pipe_op_p0``, to
        the tag pipeline's RAM pins
      - 400, 2,000
@@ -1916,6 +1918,335 @@ sides, and that pairing does not add up either: ``arb_mod_args_p0`` leaves
 the arbiter at 2,024 ps after CTS. In the slice before wires those paths keep
 1,596 to 1,839 ps, apart from ``arb_maint_issue_p0`` at 815 ps, so only
 ``make synth`` times them whole.
+
+Ports that leave a unit without a register
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The P4 outputs of ``nb_decide`` (the plans, the new tracker's record, the bank
+request, the credit return and the error event) leave the tag pipeline
+without a register. Until this change none of them had a crossing, so the
+layout of ``nb_decide`` let it deliver them as late as 2,040 ps while the CAM
+and the table took them at 900 ps. We therefore went through every port
+between two laid-out units or parts whose driver is not a flop or whose
+receiver has logic before its first flop, and gave a crossing on both sides
+to every such port that touches a part.
+
+How the list was made
+^^^^^^^^^^^^^^^^^^^^^
+
+We read the 256 KiB slice with ``read_slang`` (as ``make elab`` does), with
+every unit of ``syn/units.txt`` as a black box, flattened what is left to
+generic gates and followed every output bit of a black box through the glue
+to the inputs of the other black boxes. Each unit was read alone the same way
+to tell whether a port comes straight from a flop and whether an input goes
+straight into one. That gives 455 pairs of driving and receiving ports that do
+not have a flop on both sides (the four data banks count once).
+
+For each pair we took three figures, all at WC before placement:
+
+* the driver's arrival, the latest data arrival at its output in the netlist
+  of ``make -C syn unit UNIT=<unit>`` with the files and parameters of its
+  line in ``syn/units.txt``,
+* the receiver's need, the latest input delay at which every path from that
+  input still meets the receiver's own constraints, read the same way,
+* the glue between them, timed on the logic of ``nb_trackers`` and
+  ``nb_tag_pipe`` alone with the parts cut out and turned into ports,
+  mapped to ASAP7 with the flow's ABC script, with an ideal clock and no
+  wires.
+
+The arrivals and needs were read by hand with ``report_checks`` from those
+netlists under ``syn/constraint.sdc`` as committed, so an arrival depends on
+the crossings of the driver's own inputs. The glue was read by hand with
+OpenSTA. No make target repeats these readings. The joined slack of a pair is
+its need less its arrival and its glue, so it is the joined path's slack
+before wires. We took the glue of the P1 outcome from the worst bit of
+``pipe_all_p1_result``, which overstates it for ``p1_fwd``.
+
+The P4 and P1 crossings
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The crossing is given as the driver's time and, where glue lies between, the
+receiver's time after it.
+
+.. list-table:: Crossings at the P4 outputs of ``nb_decide`` and the P1 outputs of the CAM (ps, WC before placement)
+   :header-rows: 1
+
+   * - Driver port
+     - Receiver port
+     - Driver arrival
+     - Glue
+     - Receiver need
+     - Crossing
+     - Joined slack
+   * - ``alloc_rec``
+     - CAM ``p4_line``
+     - 1,226
+     - 0
+     - 1,799
+     - 1,450
+     - 573
+   * - ``alloc_rec``
+     - table ``p4_rec``, ``nb_maint``
+     - 1,226
+     - 0
+     - 2,678
+     - 1,450
+     - 1,452
+   * - ``alloc_plan``
+     - table ``p4_plan``
+     - 1,218
+     - 0
+     - 2,253
+     - 1,450
+     - 1,036
+   * - ``alloc_valid``
+     - CAM ``p4_valid``
+     - 1,622
+     - 0
+     - 1,964
+     - 1,850
+     - 343
+   * - ``alloc_valid``
+     - table ``p4_alloc`` (decoded)
+     - 1,622
+     - 294
+     - 2,238
+     - 1,850, 2,150
+     - 322
+   * - ``alloc_valid``
+     - table ``succ_p4`` and the other chain inputs
+     - 1,622
+     - 390
+     - 2,683
+     - 1,850, 2,550
+     - 690
+   * - ``alloc_valid``
+     - snoop engine ``trk_snp_load_valid``
+     - 1,622
+     - 0
+     - 2,271
+     - 1,850
+     - 649
+   * - ``upd_valid``
+     - table ``upd`` (decoded)
+     - 353
+     - 281
+     - 2,268
+     - 900, 1,200
+     - 1,634
+   * - ``upd_plan``
+     - table ``upd_plan``
+     - 1,727
+     - 0
+     - 2,272
+     - 1,950
+     - 545
+   * - ``upd_plan``
+     - snoop engine, I/O port
+     - 1,727
+     - 0
+     - 2,512
+     - 1,950
+     - 785
+   * - ``upd_plan``
+     - table ``trail_set``, ``trail_clr``
+     - 1,727
+     - 192
+     - 2,855
+     - 1,950, 2,550
+     - 955
+   * - ``spare_free``
+     - ``nb_trk_alloc`` ``wbb_free``, table ``release_now``
+     - 1,616
+     - 239
+     - 2,513
+     - 1,900, 2,300
+     - 658
+   * - ``bank_req``, ``bank_valid``
+     - data bank ``pipe_dat_req_p4``
+     - 1,693
+     - 0
+     - 2,502
+     - 2,000
+     - 819
+   * - ``credit_valid``, ``credit_bankq``
+     - arbiter ``pipe_arb_credit_*_p4``
+     - 1,627
+     - 0
+     - 2,507
+     - 2,000
+     - 880
+   * - ``err``, ``err_valid``, ``err_cnt``
+     - ``nb_regs``
+     - 736
+     - 0
+     - 1,915
+     - 1,100
+     - 1,320
+   * - ``nb_maint`` ``maint_pipe_flush_active``
+     - ``flush_active``
+     - 331
+     - 0
+     - 1,105
+     - 600
+     - 774
+   * - ``nb_part`` ``part_at_limit_p4``
+     - ``look`` (limit select)
+     - 438
+     - 188
+     - 1,013
+     - 650, 850
+     - 387
+   * - CAM ``p1_hit``
+     - table P1 events, retirement and chain inputs
+     - 834
+     - 1,266
+     - 2,683
+     - 1,100, 2,200 to 2,550
+     - 583
+   * - CAM ``p1_hit``
+     - P1 outcome of the arbiter, ingress, I/O port, ``nb_maint``, ``nb_scrub``
+     - 834
+     - 139
+     - 1,951
+     - 1,100, 1,600
+     - 978
+   * - CAM ``p1_fwd``
+     - I/O port ``trk_io_retire``
+     - 1,280
+     - 720
+     - 1,973
+     - 1,450, 1,900
+     - -26
+   * - CAM ``p4_match``
+     - table ``succ_p4``
+     - 2,126
+     - 767
+     - 2,683
+     - 2,300, 2,550
+     - -210
+   * - CAM ``p4_match``
+     - table ``succ_ins``, ``succ_p4_id``, ``displace``, ``trail_set``
+     - 2,126
+     - 779
+     - 2,682
+     - 2,300, 2,550
+     - -137 to -2
+   * - table ``fwd_release``
+     - table ``unpin``
+     - 2,402
+     - 572
+     - 2,858
+     - 2,550, 2,700
+     - -116
+
+The audit found two more faults of the old crossings. The CAM's P1 inputs
+come from the stage register ``p1_op_q`` but were taken at 900 ps, and the
+table took the P1 events at 1,100 ps, although the P1 outcome reaches them
+from the CAM through 500 to 840 ps of glue. The CAM's P1 inputs now cross at
+150 ps and its P1 outputs at 1,100 ps (``p1_fwd`` at 1,450 ps, because
+``fwd_ok`` crosses from the table at 1,000 ps), and the table's P1 events
+at 2,200 ps. The limit select between ``part_at_limit_p4`` and ``look``
+takes 188 ps where the old crossings left 100, so ``look`` now crosses at
+850 ps.
+
+Two P4 paths do not fit the cycle, and both are faults of the RTL, not of
+the crossings:
+
+* ``alloc_valid`` gates the CAM's P4 match (``p4_valid``), so ``p4_match``
+  cannot leave the CAM before 2,126 ps, and the head and last-member picks
+  of ``nb_trackers`` then need up to 779 ps to the table's chain inputs,
+  which take them up to 2,683 ps. The joined path from ``look`` through
+  ``nb_decide``, the CAM and the glue into the table misses by 210 ps before
+  wires. Without ``p4_valid`` the match would leave at 1,891 ps (from
+  ``p4_line``) and the path would keep 25 ps, so the pick itself also has to
+  get shorter.
+* A new tracker's plan can set ``fwd_release`` in the table in the same
+  cycle (``p4_alloc`` to ``fwd_release`` takes 252 ps), and the glue then
+  selects the holder by ID and decodes its WBB into ``unpin`` (572 ps). That
+  path misses by 116 ps before wires.
+
+In both cases the crossings give each part the time it needs on its own
+(``p4_match`` at 2,300 ps, the chain inputs at 2,550 ps, ``fwd_release`` at
+2,550 ps, ``unpin`` at 2,700 ps), and the shortfall is left to the glue,
+which only ``make synth`` times. The ``p1_fwd`` figure of -26 ps comes from
+the whole ``pipe_all_p1_result`` bus and was not traced bit by bit.
+
+The other pairs
+^^^^^^^^^^^^^^^
+
+Of the 455 pairs, 270 now have a crossing on both sides. Of the other 185,
+67 touch a part. In 50 of those the driver is a flop of another unit
+(arrival 105 to 226 ps) and the part takes it at 400 ps or later, so the
+driver keeps the 900 ps port model and the pair still adds up. The other 17
+have logic on both sides, and the unit of the slice keeps the 900 ps model
+on its side: the egress, line-buffer and memory-port readies into
+``nb_trk_complete`` (arrivals 110 to 348 ps), ``maint_pipe_defer`` and the
+recount strobes of ``nb_maint`` into ``nb_part`` (347 and about 1,100 ps,
+taken at 900, 1,600 and 1,850 ps), the WBB allocation and record of the
+ingress into the tracker file (1,010 and 967 ps, taken at 1,300 to
+2,300 ps), ``mod_trk_load`` (1,259 ps, taken at 2,050 ps), the table's
+``io_ready`` and ``want_mod`` (1,000 ps) into the I/O port and the modify
+step, which take them at 900 ps, and ``upd_valid`` into the I/O port, which
+meets at 900 ps on both sides. All of them keep at least 1,043 ps of joined
+slack before wires. ``trk_reg_err`` of ``nb_trk_errors`` is a constant (the event's kind and
+zeros), so it has no arrival.
+
+The remaining 118 pairs lie between two units of the slice that are not
+parts, and they keep the 900 ps model on both sides. In 41 of them the
+driver arrives after 900 ps into logic of the receiver, so the two shares do
+not add up. Every one of them has positive joined slack before wires, the
+thinnest below. We tried crossings for these pairs set halfway between
+arrival and need, and synthesized alone under them the ingress, the line
+buffers, ``nb_maint``, the I/O port and the modify step missed by 564, 308,
+97, 76 and 31 ps. Several of these ports form handshakes that run through
+three units in one cycle (for example the read requests of the modify step
+and the egress into the line buffers and the readies back), and they need a
+budget per chain, which has not been done.
+
+.. list-table:: Thinnest pairs between units of the slice that keep the 900 ps model (ps, WC before placement)
+   :header-rows: 1
+
+   * - Driver port
+     - Receiver
+     - Driver arrival
+     - Receiver need
+     - Joined slack
+   * - ``nb_line_buf`` ``lb_alu_rd_ready``
+     - ``nb_amo_modify``
+     - 1,597
+     - 1,722
+     - 124
+   * - ``nb_regs`` ``reg_maint_reclaim_valid``
+     - ``nb_maint``
+     - 1,777
+     - 1,953
+     - 175
+   * - ``nb_io_port`` ``io_lb_rd_valid``
+     - ``nb_line_buf``
+     - 1,215
+     - 1,427
+     - 212
+   * - ``nb_ingress`` ``ing_trk_snp_query_trk``
+     - ``nb_ingress`` (through the tracker file)
+     - 938
+     - 1,848
+     - 217 after 693 ps of glue
+   * - ``nb_amo_modify`` ``amo_lb_rd_valid``
+     - ``nb_line_buf``
+     - 1,173
+     - 1,427
+     - 254
+   * - ``nb_line_buf`` ``lb_egr_rd_ready``
+     - ``nb_amo_modify``
+     - 1,570
+     - 1,999
+     - 429
+   * - ``nb_amo_modify`` ``amo_lb_rd``
+     - ``nb_line_buf``
+     - 946
+     - 1,384
+     - 438
 
 Results
 ~~~~~~~
@@ -2120,9 +2451,9 @@ head, before the 1,700 ps crossing. Now its P4 port returns only
 successor are AND-OR selects over that vector, and the head is encoded only
 for the successor ID of the new tracker, beside those selects. The glue used
 to index ``retire``, ``succ_valid`` and ``succ`` with the encoded head, so by
-a count of gate levels its path from the crossing is no longer than before,
-and the crossing stays at 1,700 ps. Only ``make synth`` times the glue, and
-we have not run it on this RTL. Where each new tracker goes in its chain is
+a count of gate levels its path from the crossing is no longer than before.
+The glue was timed on its own only later (see `Ports that leave a unit
+without a register`_). Where each new tracker goes in its chain is
 unchanged. The CAM loses its ``blocked`` input and its two head outputs,
 which leaves 3,869 port bits.
 
@@ -2148,7 +2479,7 @@ which leaves 3,869 port bits.
 Before placement the old path had 194.2 ps, so the layout lost about 204 ps
 on it, mostly in the buffer tree of ``p4_line`` and the wires across the
 die. The worst path of the part is now the P1 compare, from ``p1_line`` to
-``p1_match`` (crossing at 1,600 ps), which the change does not touch and
+``p1_match`` (then crossing at 1,600 ps), which the change does not touch and
 which had 224.8 ps before placement in the run before it.
 
 The third layout, on this RTL (tree of ``917a337``, by the step that ``make
