@@ -2344,7 +2344,7 @@ Results
      - 12,150
      - 1,354.5
      - 72 min (2)
-   * - ``nb_decide``
+   * - ``nb_decide``, before the P4 crossings
      - 14,261 of 14,261
      - 0
      - 78.6 / 0.0
@@ -2354,6 +2354,16 @@ Results
      - 12,583
      - 1,116.1
      - 72 min (2)
+   * - ``nb_decide``, P4 crossings
+     - 14,342 of 14,342
+     - 0
+     - 21.8 / 0.0
+     - 279.5 / 0.0
+     - 64.1
+     - 17.4
+     - 12,664
+     - 1,123.8
+     - 31 min (3)
    * - ``nb_trk_cam``, second try (fails setup)
      - 18,804 of 18,804
      - 0
@@ -2624,7 +2634,36 @@ the run. Its first pass left 12,507 violations with the router at 12.6 GB
 (peak).
 
 That try had not finished detailed routing when these figures were taken,
-so the unit has no release line yet and stays listed as a miss. Its report
+so the unit has no release line yet and stays listed as a miss.
+
+Layouts under the P4 and P1 crossings
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The crossings of `Ports that leave a unit without a register`_ changed the
+constraints of ``nb_decide``, ``nb_trk_cam``, ``nb_trk_table``,
+``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
+``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
+``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``. Each is laid
+out again from an empty folder on the tree of ``f8e2f96`` with the step that
+``make pnr`` runs for its line (``make -C syn unit UNIT=<unit>
+UNIT_STAGE=finish`` with ``NUM_CORES=3``), one at a time, and judged with
+``syn/summary.py --release``. The joined slack of a crossing from two layouts
+is the driver's slack at its output plus the receiver's slack at its input,
+both read by hand from the routed layouts with extracted parasitics and the
+propagated clock. Because each slack counts the 60 ps setup uncertainty,
+the sum counts it twice.
+
+``nb_decide`` meets every criterion:
+
+.. code-block:: text
+
+   nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 31 min
+
+Its worst path now runs from ``look`` (850 ps) to ``upd_plan`` (1,950 ps),
+which the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec``
+and ``alloc_plan`` (1,450 ps) follow at 36.1 and 48.4 ps. ``alloc_valid``
+keeps 438.3 ps in the layout, against 168.5 ps before placement, and
+``bank_req`` keeps 99.4 ps. The router peaked at 2.7 GB. Its report
 will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
 ``syn/summary.py --release``.
 
