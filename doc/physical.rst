@@ -2930,8 +2930,7 @@ Not run
 * ``make synth`` on the tree with the P4 and P1 crossings. The two P4 paths
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
-* Layouts under the P4 and P1 crossings of ``nb_trk_errors``, ``nb_regs``,
-  ``nb_io_port`` and ``nb_mem_port``, whose RTL was being changed at the
-  time. ``nb_mem_port``'s constraints did not change.
+* Layouts under the P4 and P1 crossings of ``nb_trk_errors``, ``nb_regs``
+  and ``nb_io_port``, whose RTL was being changed at the time.
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
