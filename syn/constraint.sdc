@@ -97,7 +97,10 @@ set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 # glue then needs up to 780 ps from p4_match to the table's chain inputs
 # (succ_p4 and the rest, 2,550 ps). upd_plan and alloc_valid reach
 # fwd_release in the table, whose glue to unpin takes 570 ps. Only make synth
-# times these paths whole.
+# times these paths whole. p4_match crosses at 2,350 ps because the routed
+# CAM needs about 2,290 ps from p4_valid, and fwd_ok at 900 ps because the
+# routed CAM missed 1,450 ps at p1_fwd from fwd_ok at 1,000 ps, while the
+# table delivers fwd_ok by about 650 ps before placement.
 #
 # unit, direction, crossing time (ps), ports
 set crossings {
@@ -149,18 +152,19 @@ set crossings {
   nb_trk_table   in  2550 {succ_p4 succ_p4_id* displace* p4_block* succ_ins unblock* trail_set* trail_clr*}
   nb_trk_table   in  2700 {unpin*}
   nb_trk_table   out  400 {*}
-  nb_trk_table   out 1000 {retire_ok* fwd_ok* snoops_done* data_ready* want_* io_ready* ack_expect*
-                           dat_hdr* rsp_msg*}
+  nb_trk_table   out  900 {fwd_ok*}
+  nb_trk_table   out 1000 {retire_ok* snoops_done* data_ready* want_* io_ready* ack_expect* dat_hdr*
+                           rsp_msg*}
   nb_trk_table   out 2550 {fwd_release*}
 
   nb_trk_cam     in   150 {p1_valid p1_line* p1_id* p4_id*}
   nb_trk_cam     in   400 {in_cam* succ_valid* line*}
-  nb_trk_cam     in  1000 {fwd_ok*}
+  nb_trk_cam     in   900 {fwd_ok*}
   nb_trk_cam     in  1450 {p4_line*}
   nb_trk_cam     in  1850 {p4_valid}
   nb_trk_cam     out 1100 {p1_match* p1_hit p1_tail*}
   nb_trk_cam     out 1450 {p1_fwd}
-  nb_trk_cam     out 2300 {p4_match*}
+  nb_trk_cam     out 2350 {p4_match*}
 
   nb_trk_complete in  400 {line* copy_src* dat_poison*}
   nb_trk_complete in 1000 {want_* dat_hdr* rsp_msg*}
