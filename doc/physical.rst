@@ -2644,7 +2644,7 @@ constraints of ``nb_decide``, ``nb_trk_cam``, ``nb_trk_table``,
 ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
 ``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
 ``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``. Each is laid
-out again from an empty folder on the tree of ``f8e2f96`` with the step that
+out again from an empty folder, ``nb_decide`` on the tree of ``f8e2f96``, with the step that
 ``make pnr`` runs for its line (``make -C syn unit UNIT=<unit>
 UNIT_STAGE=finish`` with ``NUM_CORES=3``), one at a time, and judged with
 ``syn/summary.py --release``. The joined slack of a crossing from two layouts
@@ -2663,7 +2663,18 @@ Its worst path now runs from ``look`` (850 ps) to ``upd_plan`` (1,950 ps),
 which the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec``
 and ``alloc_plan`` (1,450 ps) follow at 36.1 and 48.4 ps. ``alloc_valid``
 keeps 438.3 ps in the layout, against 168.5 ps before placement, and
-``bank_req`` keeps 99.4 ps. The router peaked at 2.7 GB. Its report
+``bank_req`` keeps 99.4 ps. The router peaked at 2.7 GB.
+
+The first layout of ``nb_trk_cam`` under these crossings routed every one of
+its 17,724 nets with no DRC in 16 minutes, but missed setup at WC by 33.3 ps
+(TNS -42.9 ps) from ``fwd_ok`` (then 1,000 ps) to ``p1_fwd`` (1,450 ps), and
+by 4.2 ps from ``p4_valid`` (1,850 ps) to ``p4_match`` (then 2,300 ps). Hold
+was +121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
+cells. The table delivers ``fwd_ok`` by about 650 ps before placement, so
+``fwd_ok`` now crosses at 900 ps on both sides. ``p4_match`` now crosses at
+2,350 ps, which takes the 50 ps from the glue's share of a path that misses
+anyway. The second try runs on the tree of ``b5e372f``, and so does every
+later layout in this section. Its report
 will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
 ``syn/summary.py --release``.
 
