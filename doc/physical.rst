@@ -2644,10 +2644,11 @@ constraints of ``nb_decide``, ``nb_trk_cam``, ``nb_trk_table``,
 ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
 ``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
 ``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``. Each is laid
-out again from an empty folder, ``nb_decide`` on the tree of ``f8e2f96``, with the step that
-``make pnr`` runs for its line (``make -C syn unit UNIT=<unit>
-UNIT_STAGE=finish`` with ``NUM_CORES=3``), one at a time, and judged with
-``syn/summary.py --release``. The joined slack of a crossing from two layouts
+out again from an empty folder with the step that ``make pnr`` runs for its
+line (``make -C syn unit UNIT=<unit> UNIT_STAGE=finish`` with
+``NUM_CORES=3``), one at a time, and judged with ``syn/summary.py
+--release``. ``nb_decide`` was laid out on the tree of ``f8e2f96``, whose
+constraints for it are those of ``b5e372f``. The joined slack of a crossing from two layouts
 is the driver's slack at its output plus the receiver's slack at its input,
 both read by hand from the routed layouts with extracted parasitics and the
 propagated clock. Because each slack counts the 60 ps setup uncertainty,
@@ -2673,8 +2674,8 @@ was +121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
 cells. The table delivers ``fwd_ok`` by about 650 ps before placement, so
 ``fwd_ok`` now crosses at 900 ps on both sides. ``p4_match`` now crosses at
 2,350 ps, which takes the 50 ps from the glue's share of a path that misses
-anyway. The second try runs on the tree of ``b5e372f``, and so does every
-later layout in this section. Its report
+anyway. The second try and every later layout in this section run on the
+tree of ``b5e372f``. Its report
 will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
 ``syn/summary.py --release``.
 
