@@ -2364,6 +2364,26 @@ Results
      - 12,664
      - 1,123.8
      - 31 min (3)
+   * - ``nb_trk_cam``, P4 crossings, first try (fails setup)
+     - 17,724 of 17,724
+     - 0
+     - -33.3 / -42.9
+     - 183.5 / 0.0
+     - 121.7
+     - 45.9
+     - 14,024
+     - 1,707.3
+     - 16 min (3)
+   * - ``nb_trk_cam``, P4 crossings, second try (fails setup)
+     - 17,733 of 17,733
+     - 0
+     - -10.5 / -21.1
+     - 208.0 / 0.0
+     - 119.1
+     - 44.0
+     - 14,033
+     - 1,704.9
+     - 18 min (3)
    * - ``nb_trk_cam``, second try (fails setup)
      - 18,804 of 18,804
      - 0
@@ -2675,7 +2695,44 @@ cells. The table delivers ``fwd_ok`` by about 650 ps before placement, so
 ``fwd_ok`` now crosses at 900 ps on both sides. ``p4_match`` now crosses at
 2,350 ps, which takes the 50 ps from the glue's share of a path that misses
 anyway. The second try and every later layout in this section run on the
-tree of ``b5e372f``. Its report
+tree of ``b5e372f``.
+
+The second try of ``nb_trk_cam`` passes everything but setup at WC, which it
+misses by 10.5 ps (TNS -21.1 ps, five endpoints), all from ``p4_valid`` to
+``p4_match``:
+
+.. code-block:: text
+
+   nb_trk_cam     FAIL  nets 17733/17733 routed, DRC 0, WC setup -10.5/-21.1, hold WC 119.1 BC 44.0, BC setup 208.0 ps, cells 14033, area 1704.9 um2, 18 min  missed: setup at WC
+
+``fwd_ok`` to ``p1_fwd`` now keeps 18.3 ps, and the P1 compare 9.6 ps. That
+is the best figure of two tries, and the part is listed as a miss. The path
+to change is in the RTL: ``alloc_valid`` of ``nb_decide`` qualifies every
+one of the 80 compares of the CAM's P4 match, so the CAM's share starts at
+the latest of the plan's outputs and fans out across the die. In the routed
+``nb_decide``, ``alloc_valid`` has 438.3 ps to spare at 1,850 ps, so the
+joined slack of that crossing from the two layouts is +427.8 ps and the
+miss is one of sharing, not of the path. We timed both routed layouts again
+by hand with ``alloc_valid`` at 1,800 ps: the CAM then keeps +39.5 ps on
+``p4_valid`` and +9.6 ps overall, and ``nb_decide`` keeps +388.3 ps on
+``alloc_valid`` and +21.8 ps overall. The constraints are left at 1,850 ps,
+because a changed crossing needs layouts of both parts again.
+
+.. list-table:: Joined slack of the P4 crossings from the routed layouts (ps, WC)
+   :header-rows: 1
+
+   * - Crossing
+     - Driver slack at its output
+     - Receiver slack at its input
+     - Joined slack
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - 36.1
+     - 199.8
+     - 235.9
+   * - ``alloc_valid`` to CAM ``p4_valid`` (1,850)
+     - 438.3
+     - -10.5
+     - 427.8 Its report
 will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
 ``syn/summary.py --release``.
 
