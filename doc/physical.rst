@@ -2654,7 +2654,9 @@ the run. Its first pass left 12,507 violations with the router at 12.6 GB
 (peak).
 
 That try had not finished detailed routing when these figures were taken,
-so the unit has no release line yet and stays listed as a miss.
+so the unit has no release line yet and stays listed as a miss. Its report
+will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
+``syn/summary.py --release``.
 
 Layouts under the P4 and P1 crossings
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2732,9 +2734,7 @@ because a changed crossing needs layouts of both parts again.
    * - ``alloc_valid`` to CAM ``p4_valid`` (1,850)
      - 438.3
      - -10.5
-     - 427.8 Its report
-will be ``build/syn/unit/nb_line_buf/pnr_report.txt``, to be read with
-``syn/summary.py --release``.
+     - 427.8
 
 Gate-level check
 ----------------
