@@ -2736,6 +2736,9 @@ because a changed crossing needs layouts of both parts again.
      - -10.5
      - 427.8
 
+The other units whose constraints changed have no finished layout under
+them yet, so their rows above are of the earlier crossing times.
+
 Gate-level check
 ----------------
 
