@@ -2736,8 +2736,11 @@ because a changed crossing needs layouts of both parts again.
      - -10.5
      - 427.8
 
-The other units whose constraints changed have no finished layout under
-them yet, so their rows above are of the earlier crossing times.
+The layout of ``nb_trk_table`` (8 MSHRs and 8 WBBs, tree of ``b5e372f``)
+was stopped in its first detailed routing pass, at 60% with 2,799
+violations and a router of 6.9 GB, and has no result. The other units whose
+constraints changed have no layout under them yet, so their rows above are
+of the earlier crossing times.
 
 Gate-level check
 ----------------

@@ -173,8 +173,12 @@ Each figure below names the RTL it was measured on.
 
 ## Measured results
 
-The final RTL is the `rtl/` of `ed4c812`. Figures of earlier RTL name it.
-The RTL of `55edead` lacks the fixes of design review rows MR1 to MR4, A2
+The final RTL is the `rtl/` of `43eca02`. It differs from the RTL of
+`ed4c812` in the separate error lines of the tracker file and the memory port
+(design review rows E1 and E2) and in the beat order of I/O bursts (row P2).
+The synthesis and gate-level figures, most layouts and the partial seed sweep
+are of the RTL of `ed4c812` and were not taken again on the final RTL.
+Figures of earlier RTL name it. The RTL of `55edead` lacks the fixes of design review rows MR1 to MR4, A2
 and P1, the exact old-value redirect and the CAM's head pick in the tracker
 file, and that of `b265dbf` also those of rows M1, A1 and Q1. All simulation
 figures are at `LLC_SETS=256` in Verilator.
@@ -190,30 +194,30 @@ figures are at `LLC_SETS=256` in Verilator.
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
-| Seeds 1 to 20 of every random top-level test, final RTL | all pass | not finished: 161 runs (every test on seeds 1, 2, 3, 11 and 12, 18 tests on seed 4, 8 on seed 13), 160 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
+| Seeds 1 to 20 of every random top-level test, RTL of `ed4c812` | all pass | not finished: 161 runs (every test on seeds 1, 2, 3, 11 and 12, 18 tests on seed 4, 8 on seed 13), 160 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `77d0fbb` (final RTL): passed in 41 min (lint 12 s, test 2,412 s with 131 passed and 2 known failures, coverage 13 s, and beside the tests elab 53 s, formal 289 s, mutants 1,615 s), beside a layout and a seed sweep. On `876f004`: 44 min beside more work. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `77d0fbb` (RTL of `ed4c812`): passed in 41 min (lint 12 s, test 2,412 s with 131 passed and 2 known failures, coverage 13 s, and beside the tests elab 53 s, formal 289 s, mutants 1,615 s), beside a layout and a seed sweep. On `876f004`: 44 min beside more work. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
 | RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `77d0fbb`) | `make coverage` |
 | Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,615 s in the CI run on `77d0fbb` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (610 s) and to 18 steps, both in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 86 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
-| Setup at WC before placement, full size, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
-| Cells and macros, full size, final RTL | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
+| Setup at WC before placement, full size, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
+| Cells and macros, full size, RTL of `ed4c812` | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
 | Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
 | Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
-| Setup at WC before placement, 256 KiB, final RTL (`rtl/` of `ed4c812`) | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
-| Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,234 cells, 74,872 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
+| Setup at WC before placement, 256 KiB, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, RTL of `ed4c812` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,234 cells, 74,872 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
 | Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Unit and part layouts at 3.0 ns | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines pass. On the final RTL: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps), nb_maint (+861.9 ps, +0.7 ps) and nb_regs (+137.9 ps, +7.3 ps). On earlier RTL whose files of the unit have not changed since (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
-| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, final RTL | every control output known | passed on the netlist of the final RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
+| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, RTL of `ed4c812` | every control output known | passed on the netlist of that RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
-| top_smoke on the synthesized 256 KiB slice, final RTL | passes | passed in 16,920 cycles on the netlist of the final RTL (synthesized at `d2ec3ad`), build 1,770 s at two jobs, run 69 s | `make gate-slice-test` |
-| top_hit_latency on the same netlist, final RTL | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 61 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs | `make gate-slice-test` build (doc/physical.rst) |
+| top_smoke on the synthesized 256 KiB slice, RTL of `ed4c812` | passes | passed in 16,920 cycles on the netlist synthesized at `d2ec3ad`, build 1,770 s at two jobs, run 69 s | `make gate-slice-test` |
+| top_hit_latency on the same netlist, RTL of `ed4c812` | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 61 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs | `make gate-slice-test` build (doc/physical.rst) |
 | top_smoke on the synthesized 256 KiB slice | passes | RTL of `b265dbf` (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
 | top_hit_latency on the same netlist | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 86 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs, because the script rebuilds for every test | `make gate-slice-test` build (doc/physical.rst) |
 | Tag pipeline out of context, 256 KiB, WC before placement | no register path under 3.0 ns | worst register path +886.3 ps, worst path +378.7 ps (port to port), 85,211 cells (84,302 before the split of nb_decide) | `make -C syn unit UNIT=nb_tag_pipe` |
@@ -238,7 +242,7 @@ only on its listed seed and with its listed failure message.
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
 | Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
-| Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the final RTL `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
+| Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the RTL of `ed4c812` `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants now run beside `make test`, and the whole run has not been timed since. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
 | Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps in CI. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
