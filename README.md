@@ -119,55 +119,46 @@ the reasons and what has no layout.
 No release is named, and `NB_VERSION` keeps its pre-release value, because
 several release criteria do not hold.
 
-The final RTL is the `rtl/` of `ed4c812`. Later commits change tests,
-documents, scripts and two checkers (`nb_regs_chk`, `nb_maint_chk`), not
-the design.
+The final RTL is the `rtl/` of `43eca02`. Against the RTL of `ed4c812` it
+gives the tracker file and the memory port one error line per source
+(design review rows E1 and E2) and makes the line operations of an I/O burst
+take effect in beat order (row P2). Checkers and tests changed with it (rows
+CF1 and CF2). Later commits change documents and constraints only.
 
 These criteria hold:
 
 - Every feature of the requirements is built and runs at the top level.
 - No hang or data fault is known. The faults of design review rows MR1 to
-  MR4, A2 and P1 and the atomic old-value redirect are fixed, and each has a
-  top-level or unit test that fails on the RTL before its fix and passes on
-  it (doc/design_review.rst).
-- `.ci/run` passes on a clean clone of `77d0fbb` with an empty HOME: lint
-  12 s, test 2,412 s (131 passed, 2 known failures: top_fwd_stale_wbb and
-  seed 2 of top_snprsp_accept_bound), coverage 13 s (lines 99.0%, branches
-  98.6%, 138 of 138 cover points), and beside the tests elab 53 s, formal
-  289 s and mutants 1,615 s (35 rows: 32 killed, 1 equivalent, 2 waived). The
-  run took 41 minutes beside a layout and a seed sweep. An earlier run on
-  `876f004` took 44 minutes beside more work. Later commits change documents
-  only.
-- The protocol models find no error (`make model`).
-- The 256 KiB netlist of the final RTL passes top_smoke and
-  top_hit_latency (11 cycles in every bank) in Verilator
-  (`make gate-slice-test`).
-- The full-size and 256 KiB synthesis of the final RTL have no failing
-  setup endpoint at WC (+279.4 ps in both, `make synth` and
-  `make -C syn synth SYNTH_SETS=256`), and the 256 KiB netlist passes the X
-  check from reset (`make gate-slice`).
+  MR4, A2, P1, P2, E1 and E2 and the atomic old-value redirect are fixed,
+  and each has a top-level or unit test that fails on the RTL before its fix
+  and passes on it (doc/design_review.rst).
+- CI_RUN_LINE
+- The protocol models find no error (`make model`, not run again on the
+  final RTL, which does not change the protocol).
 
 These criteria do not hold:
 
 - The seed sweep of seeds 1 to 20 of every random top-level test has not
-  run to its end on the final RTL. Of its first 161 runs 160 passed, and seed
-  2 of top_snprsp_accept_bound did not reach its window and is listed.
-- `make pnr` passes for 22 of the 24 lines of `syn/units.txt`, but not all
-  on the final RTL. nb_trk_cam, nb_ram_sp_staged, nb_io_port, nb_maint and
-  nb_regs pass on it. nb_line_buf, with its own macro placement, routed
-  globally without overflow and has no finished detailed routing.
-  nb_issue_arb has no layout of its final RTL. nb_ingress, nb_mem_port,
-  nb_egress and nb_amo_modify changed after their passing layouts and have
-  not been laid out again. What is left of the tag pipeline and the tracker file
-  beside their parts is not wiring only and has no layout.
+  run on the final RTL. Of 161 runs on the RTL of `ed4c812` 160 passed, and
+  seed 2 of top_snprsp_accept_bound did not reach its window and is listed.
+- Synthesis at both sizes and the gate-level runs are of the RTL of
+  `ed4c812` (no failing setup endpoint at WC, and top_smoke and
+  top_hit_latency passed on its 256 KiB netlist), not of the final RTL.
+- `make pnr` does not pass. Under the new crossing times nb_decide passes,
+  nb_trk_cam misses setup by 10.5 ps after two tries, and the other units
+  whose constraints or RTL changed have no layout under them. Two P4 paths do
+  not fit one cycle when the parts' figures are added, and 118 port pairs
+  between units keep the 900 ps port model. nb_line_buf and nb_issue_arb have
+  no finished layout, and what is left of the tag pipeline and the tracker
+  file beside their parts has no layout.
+- Total hits on lines shared by every core differ from the model replayed in
+  port handshake order by 2.79% to 5.32%, against the 2% of use case 2.
 - The whole-lifetime completion bound is undecided. The stages each tracker
   life enters are checked against the flows of `trk_sum` only to 20 steps
   (`trk_life_bmc`), and the unbounded `trk_life` is undecided.
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
   ports.
-- CI takes longer than the half hour the requirements aim at (2,713 s on a
-  free machine before the steps ran side by side, 41 minutes on a loaded
-  one after).
+- CI takes longer than the half hour the requirements aim at.
 
 Each figure below names the RTL it was measured on.
 
