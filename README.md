@@ -132,7 +132,14 @@ These criteria hold:
   MR4, A2, P1, P2, E1 and E2 and the atomic old-value redirect are fixed,
   and each has a top-level or unit test that fails on the RTL before its fix
   and passes on it (doc/design_review.rst).
-- CI_RUN_LINE
+- `.ci/run` passes on a clean clone of `43eca02` (the final RTL) with an
+  empty HOME: lint 12 s, test 3,919 s (138 passed, 0 failed, 3 known
+  failures: top_fwd_stale_wbb, seed 2 of top_snprsp_accept_bound and
+  top_policy_hits_shared), coverage 13 s (lines 99.0%, branches 98.7%, 137
+  of 137 cover points, 141 of 141 tests run), and beside the tests elab
+  97 s, formal 2,155 s and mutants 2,603 s (34 rows: 31 killed, 1
+  equivalent, 2 waived). The run took 70 minutes beside layouts and other
+  simulations.
 - The protocol models find no error (`make model`, not run again on the
   final RTL, which does not change the protocol).
 
@@ -188,10 +195,10 @@ figures are at `LLC_SETS=256` in Verilator.
 | Seeds 1 to 20 of every random top-level test, RTL of `ed4c812` | all pass | not finished: 161 runs (every test on seeds 1, 2, 3, 11 and 12, 18 tests on seed 4, 8 on seed 13), 160 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `77d0fbb` (RTL of `ed4c812`): passed in 41 min (lint 12 s, test 2,412 s with 131 passed and 2 known failures, coverage 13 s, and beside the tests elab 53 s, formal 289 s, mutants 1,615 s), beside a layout and a seed sweep. On `876f004`: 44 min beside more work. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
-| RTL line and branch coverage | 90% | lines 99.0%, branches 98.6% (CI run on `77d0fbb`) | `make coverage` |
-| Cover points of the test plan | every point hit | 138 of 138 (the same run) | `make coverage` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 35 rows: 32 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 1,615 s in the CI run on `77d0fbb` | `make mutants` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `43eca02` (final RTL): passed in 70 min (lint 12 s, test 3,919 s with 138 passed and 3 known failures, coverage 13 s, and beside the tests elab 97 s, formal 2,155 s, mutants 2,603 s), beside layouts and other simulations. On `77d0fbb` (RTL of `ed4c812`): 41 min beside a layout and a seed sweep. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
+| RTL line and branch coverage | 90% | lines 99.0%, branches 98.7% (CI run on `43eca02`) | `make coverage` |
+| Cover points of the test plan | every point hit | 137 of 137 (the same run) | `make coverage` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 34 rows: 31 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,603 s in the CI run on `43eca02` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (610 s) and to 18 steps, both in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 86 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Setup at WC before placement, full size, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
@@ -236,7 +243,7 @@ only on its listed seed and with its listed failure message.
 | Crossings between parts | syn/constraint.sdc now gives a crossing time on both sides of every unregistered port between two parts of the tag pipeline and the tracker file and between a part and its slice neighbours (270 of 455 port pairs that are not a flop on both sides), from arrivals and needs of the parts synthesized alone, read by hand (doc/physical.rst). Two P4 paths do not fit one cycle when the parts' figures and the glue of nb_trackers are added before wires: the CAM's `p4_match` through the chain picks of nb_trackers into the table's `succ_p4` and chain inputs (-210 ps), and `fwd_release` through the unpin decode (-116 ps). `make synth` times them whole and finds no failing endpoint (RTL of `ed4c812`), so the sum of the parts' worst figures is pessimistic there, but the split constraints cannot give both parts their need. The other 118 pairs, between units that are not parts, keep the 900 ps port model. In 41 of them the driver arrives after 900 ps, all positive before wires in the sum, and crossings halfway between arrival and need made five units fail before placement, so those valid/ready chains need a budget per chain |
 | Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the RTL of `ed4c812` `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
-| CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants now run beside `make test`, and the whole run has not been timed since. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
+| CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants run beside `make test`. The run on `43eca02` took 70 minutes on a machine shared with layouts and other simulations, and it has not been timed on a free machine. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
 | Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps in CI. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, and `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk (doc/verification.rst) |
