@@ -123,7 +123,8 @@ The final RTL is the `rtl/` of `43eca02`. Against the RTL of `ed4c812` it
 gives the tracker file and the memory port one error line per source
 (design review rows E1 and E2) and makes the line operations of an I/O burst
 take effect in beat order (row P2). Checkers and tests changed with it (rows
-CF1 and CF2). Later commits change documents and constraints only.
+CF1 and CF2). Later commits change documents, constraints and the reasons
+of listed proofs only.
 
 These criteria hold:
 
