@@ -1706,6 +1706,7 @@ module nb_trk_formal
 
   logic      after_now[NT];
   logic      snoop_open[NT];
+  logic      pass_open[NT];
   life_row_t row_now[NT];
   nb_trk_plan_t plan_now[NT];
 
@@ -1713,6 +1714,8 @@ module nb_trk_formal
     for (int t = 0; t < NT; t++) begin
       after_now[t]  = life_q[t][0][StageLater] != '0;
       snoop_open[t] = u_dut.u_snoop.left_q[t] != '0 || u_dut.u_table.snp_wait_q[t] != '0;
+      pass_open[t]  = u_dut.pass_req[t] || u_dut.waiting[t] || u_dut.in_pipe[t] ||
+                      u_dut.u_table.retry_q[t];
       row_now[t]    = row_q[t][after_now[t]];
       plan_now[t]   = row_plan(row_now[t], u_dut.u_table.op_q[t]).plan;
     end
@@ -1797,6 +1800,41 @@ module nb_trk_formal
                                      (u_dut.pass_op[t] == NB_OP_CLEANUP ||
                                       !(u_dut.u_table.dpass_need_q[t] ||
                                         u_dut.u_table.dpass_cond_q[t]))));
+        life_planned_table : assert (!busy_q[t] || planned_q[t] == u_dut.u_table.planned_q[t] ||
+                                     (planned_q[t] && pass_open[t]));
+        life_pass_op : assert (!busy_q[t] || u_dut.pass_op[t] == u_dut.u_table.op_q[t] ||
+                               (planned_q[t] &&
+                                u_dut.pass_op[t] inside {NB_OP_CLEANUP, NB_OP_DATA_WRITE}));
+        life_wbb_pass_op : assert (!is_wbb(nb_trk_t'(t)) || u_dut.pass_op[t] != NB_OP_CLEANUP);
+        life_rec_op : assert (is_wbb(nb_trk_t'(t)) ?
+                              (!busy_q[t] || u_dut.u_table.op_q[t] inside {NB_OP_WRITE_BACK,
+                                                                         NB_OP_EVICT_NOTICE,
+                                                                         NB_OP_DATA_WRITE}) :
+                              u_dut.u_table.op_q[t] inside {NB_OP_READ_SHARED, NB_OP_READ_UNIQUE,
+                                                            NB_OP_UPGRADE, NB_OP_ATOMIC,
+                                                            NB_OP_IO_WRITE, NB_OP_IO_READ,
+                                                            NB_OP_MAINT_LINE});
+        life_row_op : assert (!planned_q[t] || row_q[t][0].made ||
+                              row_q[t][0].op == u_dut.u_table.op_q[t]);
+        life_row_made : assert (!(planned_q[t] && row_q[t][0].made) || is_wbb(nb_trk_t'(t)));
+        life_row_later_op : assert (!after_now[t] ||
+                                    (!row_q[t][1].made &&
+                                     row_q[t][1].op inside {NB_OP_CLEANUP, NB_OP_DATA_WRITE}));
+        life_second_pass : assert (!(planned_q[t] && after_now[t] && pass_open[t]) ||
+                                   (u_dut.pass_op[t] == NB_OP_DATA_WRITE &&
+                                    row_q[t][1].op == NB_OP_CLEANUP));
+        life_later_two : assert (life_q[t][0][StageLater] <= 2'd1 ||
+                                 (life_q[t][0][StageLater] == 2'd2 &&
+                                  row_q[t][1].op == NB_OP_DATA_WRITE));
+        life_cleanup_first : assert (!(u_dut.u_table.cleanup_q[t] || snoop_open[t]) ||
+                                     !after_now[t]);
+        life_dpass_first : assert (!u_dut.u_table.dpass_need_q[t] ||
+                                   (!after_now[t] && !u_dut.u_table.cleanup_q[t] &&
+                                    !(planned_q[t] && pass_open[t])));
+        life_dpass_once : assert (!(u_dut.u_table.dpass_need_q[t] || u_dut.u_table.dpass_cond_q[t]) ||
+                                  !((after_now[t] && row_q[t][1].op == NB_OP_DATA_WRITE) ||
+                                    (planned_q[t] && pass_open[t] &&
+                                     u_dut.pass_op[t] == NB_OP_DATA_WRITE)));
         life_spare : assert (!u_dut.spare[t] || (!planned_q[t] && life_q[t] == '0));
         life_pin_linked : assert (!u_dut.busy[t] || !life_pinned(life_q[t]) || succ_valid[t]);
         life_later_op : assert (!(planned_q[t] && (u_dut.pass_req[t] || u_dut.waiting[t] ||
