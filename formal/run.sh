@@ -23,7 +23,7 @@ PROOFS=(
   "trk_flow_pdr trk_flow.sby prove 2400"
   "trk_bound trk_bound.sby prove 900"
   "trk_life_bmc trk_life.sby bmc 900"
-  "trk_life trk_life.sby ind 2700"
+  "trk_life trk_life.sby ind 900"
   "lb_wait_slice lb_wait.sby slice 600"
   "lb_wait_unit lb_wait.sby unit 600"
 )
