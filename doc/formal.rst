@@ -109,7 +109,8 @@ Properties
      - ``nb_trackers``, ``formal/nb_trk_formal.sv``
      - k-induction, depth 2 (``smtbmc yices``), with the chain invariants
        assumed and the strengthening of Stages of a life below, and a
-       bounded run of 20 steps from reset (``abc bmc3``)
+       bounded run of 20 steps from reset (``abc bmc3``) that finds the
+       planted fault
    * - ``trk_bound``
      - A tracker that heads its chain retires within ``LIFE_MAX`` = 160 cycles
        of allocation or of being woken, under the fair environment below.
@@ -517,6 +518,21 @@ and invariants tie the record and the table's pending flags to that row
 answer to one outcome (``life_owner_*``), and the tracker file's copy of P1
 to the pipe model (``life_p1_*``).
 
+Induction still found states in which the record and the tracker table
+disagree on which pass a tracker is in, so we tie the record to the table's
+own view of the pass. The harness and the table agree that a tracker has
+planned, except while a retried pass waits or is in flight, because a retry
+clears the table's planned flag (``life_planned_table``). A first pass
+carries the record's operation, an MSHR holds a core, I/O or maintenance
+operation and a WBB a WriteBack, EvictNotice or data write, only a WBB is
+made at P4, and a later pass is a cleanup or a data pass (``life_pass_op``,
+``life_wbb_pass_op``, ``life_rec_op``, ``life_row_*``). The later passes are
+ordered too. Once a later pass has been planned, no snoop or cleanup is owed
+and a new data pass is not asked for, and a second later pass can only be
+the data pass after a cleanup (``life_cleanup_first``, ``life_dpass_first``,
+``life_dpass_once``, ``life_second_pass``, ``life_later_two``). With these,
+k-induction at depth 2 closes.
+
 With the stage bounds proved, the record gives the bound by composition. A
 stage is priced from the cycle it can start to the cycle the next one can,
 so a life that enters only the stages of one flow, each within its bound, ends
@@ -589,21 +605,25 @@ Results
        reports UNKNOWN (10 s).
    * - ``trk_life_bmc``
      - no failure in 20 steps from reset, bounded
-     - 86 s wall time (``make formal FORMAL_KNOWN=skip``), with every
-       ``life_*`` assertion and the chain invariants assumed. With the flow
+     - 62 s wall time through sby on the ``bmc`` task, on a machine shared
+       with other jobs, with every ``life_*`` assertion and the chain
+       invariants assumed (86 s in ``make formal FORMAL_KNOWN=skip`` before
+       the invariants that close ``trk_life`` were added). With the flow
        table from before the range clean flow was added, the same harness
        fails at step 7 (``life_ahead_b_bank`` and ``life_ahead_b_mem``, a
        clean whose owner has not yet answered).
    * - ``trk_life``
-     - not decided
-     - Not run on the harness with the line clean rows with an owner. Before
-       them, k-induction (``smtbmc yices``, depth 2) took 1 to 4 minutes a run
-       and still finds a counterexample to induction. Each of the eleven
-       runs that finished found one in a state that no run reaches, and each led to
-       one more invariant, the last to ``life_flight_quiet``, which is not
-       yet inductive. ``abc pdr`` on the first form of the harness was
-       stopped undecided after 45 minutes (frame 21), and on the final form
-       stopped undecided after 37 minutes (frame 16). The proof is listed in ``formal/known_issues.txt``.
+     - PASS, k-induction
+     - 79 s wall time through sby on the ``ind`` task, as ``formal/run.sh``
+       starts it, on a machine shared with other jobs, so it runs in CI
+       under a 900 s limit. On this harness seven runs each found a
+       counterexample to induction in a state that no run reaches, and each
+       led to the invariants at the end of Stages of a life. The eighth
+       closed. With the planted fault ``dat_sent_twice`` induction fails on
+       ``life_ahead_b_bank`` and ``life_ahead_b_mem`` and sby reports
+       UNKNOWN, so ``trk_life_bmc`` is the run that catches that fault.
+       ``abc pdr`` on earlier forms of the harness was stopped undecided
+       after 45 and 37 minutes.
    * - ``trk_bound``
      - whole form not decided
      - Not run on the present harness. Earlier, ``abc pdr`` stopped at its
@@ -615,7 +635,8 @@ Results
        violation needs a trace longer than ``LIFE_MAX``, far past the depth a
        bounded run reaches. The parts are decided by ``trk_stage``,
        ``trk_step`` and ``trk_line_pdr``, ``trk_sum`` adds them up, and
-       ``trk_flow`` ties the stages to the tracker file.
+       ``trk_life`` (without a bound) and ``trk_flow`` (30 steps) tie the
+       stages to the tracker file.
    * - ``trk_flow``
      - no failure in 30 steps from reset, bounded
      - 298 s of ``abc bmc3`` on the shared machine (sby on the ``bmc``
@@ -641,8 +662,9 @@ The times of the CI set above come from one run of ``make formal
 FORMAL_KNOWN=skip`` on the harness as it is now, on a machine shared with
 other jobs, and took 217 s in all, before ``trk_flow`` and ``trk_line_pdr``
 joined that set. The same proofs have taken from 82 s to 664 s under other
-loads. ``trk_flow`` and ``trk_line_pdr`` were run on their own. The proofs
-that ``formal/known_issues.txt`` lists were not run on the present harness.
+loads. ``trk_flow``, ``trk_line_pdr``, ``trk_life`` and ``trk_life_bmc``
+were run on their own. The proofs that ``formal/known_issues.txt`` lists
+were not run on the present harness.
 
 The cover task of ``formal/trk_line.sby`` asks for a link, a forward, a
 back-invalidation, a wake-up after a snooped tracker retires, two live
@@ -789,7 +811,7 @@ applied only to a copy by ``make formal-faults``.
      - a DAT load does not mark the DAT as issued, so the DAT slot loads it
        again (``nb_trk_table``)
      - ``trk_life_bmc``
-     - FAIL as expected at step 9, 66 s. The assertions that fail are the
+     - FAIL as expected at step 9, 48 s. The assertions that fail are the
        four ``life_ahead_*``, which see the second DAT that the table will
        load before ``life_fits`` does
    * - ``lb_dropped_snoop_writes``
