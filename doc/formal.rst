@@ -620,8 +620,8 @@ Results
        counterexample to induction in a state that no run reaches, and each
        led to the invariants at the end of Stages of a life. The eighth
        closed. With the planted fault ``dat_sent_twice`` induction fails on
-       ``life_ahead_b_bank`` and ``life_ahead_b_mem`` and sby reports
-       UNKNOWN, so ``trk_life_bmc`` is the run that catches that fault.
+       the four ``life_ahead_*`` assertions and sby reports UNKNOWN, so
+       ``trk_life_bmc`` is the run that catches that fault.
        ``abc pdr`` on earlier forms of the harness was stopped undecided
        after 45 and 37 minutes.
    * - ``trk_bound``
@@ -811,7 +811,7 @@ applied only to a copy by ``make formal-faults``.
      - a DAT load does not mark the DAT as issued, so the DAT slot loads it
        again (``nb_trk_table``)
      - ``trk_life_bmc``
-     - FAIL as expected at step 9, 48 s. The assertions that fail are the
+     - FAIL as expected at step 9, 48 s and 80 s in two runs. The assertions that fail are the
        four ``life_ahead_*``, which see the second DAT that the table will
        load before ``life_fits`` does
    * - ``lb_dropped_snoop_writes``
