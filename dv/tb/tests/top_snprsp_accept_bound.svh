@@ -14,6 +14,8 @@ longint accept_wb_run = 0;
 longint accept_wb_longest_run = 0;
 longint accept_reads = 0;
 longint accept_pings = 0;
+longint accept_snprsp_held = 0;
+longint accept_held_r_valid = 0;
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -26,6 +28,10 @@ always @(posedge clk) begin
       if (int'(l2_slice_wb_msg.core) < ACCEPT_WRITERS) accept_writer_flits++;
     end else begin
       accept_wb_run = 0;
+    end
+    if (l2_slice_snprsp_valid && !slice_l2_snprsp_ready) begin
+      accept_snprsp_held++;
+      if (mem_slice_rvalid) accept_held_r_valid++;
     end
   end
 end
@@ -41,6 +47,8 @@ function automatic void accept_counts_clear();
   accept_wb_longest_run = 0;
   accept_reads = 0;
   accept_pings = 0;
+  accept_snprsp_held = 0;
+  accept_held_r_valid = 0;
 endfunction
 
 // Snoop answers with data from the last phase's part of snprsp_log
@@ -184,6 +192,11 @@ task automatic top_snprsp_accept_bound();
   int hot_sets_a[$];
   int hot_sets_b[$];
   int window;
+  int latency_min;
+  int latency_max;
+  int r_gap;
+  int readers;
+  int streams;
   longint start;
   longint stream_end;
   longint stop;
@@ -264,8 +277,20 @@ task automatic top_snprsp_accept_bound();
   join
   wait_quiet();
 
-  // Phase 2: forty read-miss streams keep the memory R channel busy while
-  // the pairs' ReadUniques gather snoop data
+  // Phase 2: read-miss streams keep the memory R channel busy while the
+  // pairs' ReadUniques gather snoop data
+  latency_min = 30;
+  latency_max = 90;
+  r_gap = 50;
+  readers = 10;
+  streams = 4;
+  void'($value$plusargs("latency_min=%d", latency_min));
+  void'($value$plusargs("latency_max=%d", latency_max));
+  void'($value$plusargs("r_gap=%d", r_gap));
+  void'($value$plusargs("readers=%d", readers));
+  void'($value$plusargs("streams=%d", streams));
+  u_mem.mem_set_read_latency(latency_min, latency_max);
+  u_mem.mem_set_backpressure(0, 0, 0, r_gap, 0);
   accept_stop = 1'b0;
   accept_counting = 1'b1;
   u_accept_chk.window_begin();
@@ -273,12 +298,12 @@ task automatic top_snprsp_accept_bound();
   r_before = u_accept_chk.contention_r_cycles;
   start = cycle;
   fork
-    for (int core = 0; core < 10; core++) begin
-      for (int stream = 0; stream < 4; stream++) begin
+    for (int core = 0; core < readers; core++) begin
+      for (int stream = 0; stream < streams; stream++) begin
         fork
           automatic int reader = core;
-          automatic int number = 4 * core + stream;
-          accept_read_stream(reader, number, 40, 42);
+          automatic int number = streams * core + stream;
+          accept_read_stream(reader, number, readers * streams, 42);
         join_none
       end
     end
@@ -295,6 +320,7 @@ task automatic top_snprsp_accept_bound();
   wait fork;
   stop = cycle;
   accept_counting = 1'b0;
+  u_mem.mem_set_backpressure(0, 0, 0, 0, 0);
   wb_contention[1] = u_accept_chk.contention_wb_cycles - wb_before;
   r_contention[1] = u_accept_chk.contention_r_cycles - r_before;
   longest[1] = u_accept_chk.snprsp_window_longest;
@@ -304,6 +330,8 @@ task automatic top_snprsp_accept_bound();
       accept_wb_flits);
   $display("phase 2: contention cycles WB %0d R %0d, longest SNPRSP wait %0d cycles",
            wb_contention[1], r_contention[1], longest[1]);
+  $display("phase 2: SNPRSP held %0d cycles, %0d of them with an R beat presented",
+           accept_snprsp_held, accept_held_r_valid);
   l2_flush_all();
   wait_quiet();
 
