@@ -1332,17 +1332,22 @@ lines each at once, so the WB channel carries a flit in nearly every cycle,
 while two pairs of cores store in turn to lines that the other core of the
 pair holds in M, and two cores read fresh lines of full SF sets whose
 back-invalidations are answered with data. Then forty read-miss streams keep
-the memory R channel busy while three pairs go on storing in turn. The test
-fails when the first phase has no contention cycle with a WB flit or the
-second none with an R beat, and it prints the longest SNPRSP wait of each
-phase. On seed 1 in ``make test`` (the CI run of the rotating write
-priority) the first phase carried 768 WB flits in 812 cycles and 218 snoop
-answers with data, the second phase 848 snoop answers with data beside 844
-reads, and no SNPRSP beat waited more than 1 cycle (2,132 beats, 275
-contention cycles). On the line buffers' earlier fixed priority the same seed
-held a data beat 83 cycles while R beats were taken, and top_random_16core,
-top_ack_backpressure and top_amo_random broke the bound too (14, 9 and 9
-cycles).
+the memory R channel busy while three pairs go on storing in turn. In that
+phase the memory model skips half of the cycles in which it could present an
+R beat, so R beats come in uneven runs rather than back to back. Phase 2 can
+be changed with ``+r_gap=`` (percent of skipped cycles), ``+readers=``,
+``+streams=``, ``+latency_min=`` and ``+latency_max=``. The test fails when
+the first phase has no contention cycle with a WB flit or the second none
+with an R beat. It prints the longest SNPRSP wait of each phase, and for
+phase 2 the cycles in which an SNPRSP beat was held and how many of them had
+an R beat presented. On seed 1 in ``make test`` (the CI run of the rotating
+write priority, before phase 2 had gaps in R) the first phase carried 768 WB
+flits in 812 cycles and 218 snoop answers with data, the second phase 848
+snoop answers with data beside 844 reads, and no SNPRSP beat waited more
+than 1 cycle (2,132 beats, 275 contention cycles). On the line buffers'
+earlier fixed priority the same seed held a data beat 83 cycles while R beats
+were taken, and top_random_16core, top_ack_backpressure and top_amo_random
+broke the bound too (14, 9 and 9 cycles).
 
 The raw senders return after the falling edge that follows their last
 transfer. The port logs, the hold
