@@ -1348,7 +1348,7 @@ than 1 cycle (2,132 beats, 275 contention cycles). On the line buffers'
 earlier fixed priority the same seed held a data beat 83 cycles while R beats
 were taken, and top_random_16core, top_ack_backpressure and top_amo_random
 broke the bound too (14, 9 and 9 cycles). With the gaps in R, seeds 1 to 7
-(run one by one on a ``tb_top`` built as ``make test`` builds it) held an
+(run directly on a ``tb_top`` built as ``make test`` builds it) held an
 SNPRSP beat beside a taken R beat in 343 to 362 cycles of phase 2, where the
 same build with ``+r_gap=0`` held none on seed 2.
 
