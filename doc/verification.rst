@@ -587,7 +587,10 @@ Coherence flows
        including a stale WriteBack
    * - ``top_two_core_races``
      - ReadUnique against ReadShared, two Upgrades, and Upgrade against
-       ReadUnique in both orders
+       ReadUnique in both orders. It counts the ReadUnique and ReadShared
+       rounds that linked in the slice, and the rounds of the other races in
+       which each request was taken before the other was answered. It fails
+       when any of the four counts is zero
    * - ``top_upgrade_grant_compack``
      - The line stays blocked until the UpgradeGrant's CompAck arrives
    * - ``top_evict_cross_backinval``

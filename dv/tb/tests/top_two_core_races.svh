@@ -9,6 +9,19 @@ function automatic nb_mesi_e holder_state(int core, nb_addr_t address);
   return state;
 endfunction
 
+// Both requests were in the slice at once: each taken before the other's answer
+function automatic bit exchanges_overlap(exchange_t first, exchange_t second);
+  longint first_answer;
+  longint second_answer;
+  if (first.req < 0 || second.req < 0) return 1'b0;
+  first_answer = first.dat >= 0 ? longint'(dat_log[first.dat].cycle) :
+      first.rsp >= 0 ? longint'(rsp_log[first.rsp].cycle) : cycle;
+  second_answer = second.dat >= 0 ? longint'(dat_log[second.dat].cycle) :
+      second.rsp >= 0 ? longint'(rsp_log[second.rsp].cycle) : cycle;
+  return longint'(req_log[first.req].cycle) < second_answer &&
+      longint'(req_log[second.req].cycle) < first_answer;
+endfunction
+
 // ReadUnique from core 2 and ReadShared from core 3 at once
 task automatic race_unique_shared(input int round, inout int links);
   nb_addr_t line;
@@ -46,7 +59,7 @@ task automatic race_unique_shared(input int round, inout int links);
 endtask
 
 // Cores 4 and 5 hold S and both store
-task automatic race_two_upgrades(input int round, inout int upgrade_data);
+task automatic race_two_upgrades(input int round, inout int overlapped);
   nb_addr_t line;
   exchange_t first;
   exchange_t second;
@@ -73,7 +86,7 @@ task automatic race_two_upgrades(input int round, inout int upgrade_data);
                                "the losing Upgrade was granted S");
   if (second.dat >= 0) tb_check(dat_log[second.dat].msg.state inside {NB_MESI_E, NB_MESI_M},
                                 "the losing Upgrade was granted S");
-  upgrade_data++;
+  if (exchanges_overlap(first, second)) overlapped++;
   load_expect(9, line, store_value(4, round + 1, line), "read after two Upgrades");
   load_expect(9, line + 8, store_value(5, round + 1, line + 8), "read after two Upgrades");
 endtask
@@ -81,7 +94,8 @@ endtask
 // Core 6 (and core 7) hold S, core 6 stores (Upgrade) and core 8 stores
 // (ReadUnique). With invalidation_first the ReadUnique passes first and its
 // SnpInvalidate reaches core 6 only after the Upgrade is in the slice.
-task automatic race_upgrade_unique(input int round, input bit invalidation_first);
+task automatic race_upgrade_unique(input int round, input bit invalidation_first,
+                                   inout int overlapped);
   nb_addr_t line;
   exchange_t upgrade;
   exchange_t unique_read;
@@ -125,6 +139,7 @@ task automatic race_upgrade_unique(input int round, input bit invalidation_first
   tb_check(upgrade.msg.op == NB_REQ_UPGRADE, "core 6 did not send an Upgrade");
   tb_check(unique_read.msg.op == NB_REQ_READ_UNIQUE, "core 8 did not send a ReadUnique");
   tb_check(unique_read.dat >= 0, "the ReadUnique got no data");
+  if (exchanges_overlap(upgrade, unique_read)) overlapped++;
   if (invalidation_first) begin
     // Core 6 answers without data, and its Upgrade is served as a ReadUnique
     tb_check(upgrade.dat >= 0 && upgrade.rsp < 0,
@@ -150,21 +165,30 @@ endtask
 
 task automatic top_two_core_races();
   int links;
-  int upgrade_data;
+  int upgrade_pairs;
+  int upgrade_unique[2];
   wait_init();
   u_mem.mem_set_read_latency(6, 40);
   links = 0;
-  upgrade_data = 0;
+  upgrade_pairs = 0;
+  upgrade_unique = '{0, 0};
   for (int round = 0; round < 8; round++) race_unique_shared(round, links);
-  for (int round = 0; round < 4; round++) race_two_upgrades(round, upgrade_data);
+  for (int round = 0; round < 4; round++) race_two_upgrades(round, upgrade_pairs);
   for (int round = 0; round < 3; round++) begin
-    race_upgrade_unique(2 * round, 1'b1);
-    race_upgrade_unique(2 * round + 1, 1'b0);
+    race_upgrade_unique(2 * round, 1'b1, upgrade_unique[0]);
+    race_upgrade_unique(2 * round + 1, 1'b0, upgrade_unique[1]);
   end
   coh_print_counts("top_two_core_races");
-  $display("ReadUnique/ReadShared rounds that linked: %0d, Upgrades answered with DAT: %0d", links,
-           upgrade_data);
-  tb_check(links > 0, "no ReadUnique/ReadShared round ever met in the slice");
+  $display("ReadUnique/ReadShared rounds that linked: %0d, Upgrade pairs in the slice together: %0d",
+           links, upgrade_pairs);
+  $display("Upgrade and ReadUnique in the slice together: %0d with the ReadUnique first, %0d with the Upgrade first",
+           upgrade_unique[0], upgrade_unique[1]);
+  tb_check(links > 0, "window not reached: no ReadUnique/ReadShared round ever met in the slice");
+  tb_check(upgrade_pairs > 0, "window not reached: no two Upgrades were in the slice together");
+  tb_check(upgrade_unique[0] > 0,
+           "window not reached: no Upgrade was taken while the ReadUnique ahead of it was open");
+  tb_check(upgrade_unique[1] > 0,
+           "window not reached: no ReadUnique was taken while the Upgrade ahead of it was open");
   l2_flush_all();
   wait_quiet();
   scoreboard_memory_check();
