@@ -967,7 +967,9 @@ Partitions
        narrowed mask is enforced by the reclaim walk
    * - ``top_r9_partition_change``
      - A mask move and a limit drop under another partition's traffic, with
-       every reclaimed line's data in memory
+       every reclaimed line's data in memory. It counts the allocations made
+       while status reads still show the walk of the mask move, and fails
+       without one
    * - ``top_reclaim_mask_change``
      - A mask change while a reclaim walk runs starts a second walk
    * - ``top_uc4_partitions_stash``

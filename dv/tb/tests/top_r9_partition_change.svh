@@ -37,9 +37,12 @@ endtask
 task automatic top_r9_partition_change();
   int sets[$];
   int lines_in_old_ways;
+  longint walk_start;
+  longint walk_allocations;
   logic [31:0] status;
 
   wait_init();
+  walk_allocations = 0;
   part_history_reset();
   for (int set = 40; set < 48; set++) sets.push_back(set);
   part_monitor_start(sets);
@@ -66,13 +69,24 @@ task automatic top_r9_partition_change();
     begin
       wait_cycles(500);
       part_write(2, 16'h00F0, 16'hFFFF);
+      walk_start = part_allocations;
       reg_read(NB_STATUS, status);
       tb_check(status[STATUS_RECLAIM_BUSY] || status[STATUS_RECLAIM_DONE],
                "mask shrink did not start a reclaim walk");
+
+      // Allocations up to the last status read that still shows the walk
+      while (status[STATUS_RECLAIM_BUSY]) begin
+        walk_allocations = part_allocations - walk_start;
+        wait_cycles(8);
+        reg_read(NB_STATUS, status);
+      end
       part_wait_reclaim();
     end
   join
   wait fork;
+  $display("allocations while the reclaim walk ran: %0d", walk_allocations);
+  tb_check(walk_allocations > 0,
+           "window not reached: partition 0 allocated nothing while the reclaim walk ran");
   wait_quiet();
   lines_in_old_ways = 0;
   foreach (sets[i]) begin
