@@ -1005,7 +1005,8 @@ I/O and stash
      - The slave never holds more line operations than ``IO_CAP``
    * - ``top_io_same_line_ids``
      - Two writes to one line, in order with one AWID and atomic per line
-       with two
+       with two. It counts the rounds in which both writes were open at the
+       port in one cycle, and fails without one
    * - ``top_io_read_vs_read_unique``
      - An I/O read and a ReadUnique of an owned line, either order
    * - ``top_r5_io_same_id_order``

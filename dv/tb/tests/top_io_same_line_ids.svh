@@ -20,12 +20,22 @@ task automatic read_io_line(input nb_addr_t address, output io_line_t line);
   foreach (data[i]) line[8*i+:8] = data[i];
 endtask
 
+// Set while both writes of a round were open on the I/O port in one cycle
+bit same_line_watch = 1'b0;
+bit same_line_both_open = 1'b0;
+
+always @(posedge clk) begin
+  if (same_line_watch && port_io_writes_open >= 2) same_line_both_open <= 1'b1;
+end
+
 task automatic top_io_same_line_ids();
   int both_orders[2];
+  int rounds_open;
   wait_init();
   u_io.io_set_backpressure(30, 30, 0, 30, 0);
   u_mem.mem_set_read_latency(10, 120);
   both_orders = '{0, 0};
+  rounds_open = 0;
 
   for (int round = 0; round < 8; round++) begin
     nb_addr_t address;
@@ -53,6 +63,8 @@ task automatic top_io_same_line_ids();
     first_then_second = io_line_apply(io_line_apply(old, address, first), address + 8, second);
     second_then_first = io_line_apply(io_line_apply(old, address + 8, second), address, first);
 
+    same_line_both_open = 1'b0;
+    same_line_watch = 1'b1;
     u_io.io_write_post(address, 48, first, stash, 4'd0, 8'd20, 2'b01, first_ticket);
     u_io.io_write_post(address + 8, 40, second, stash, 4'd0, same_id ? 8'd20 : 8'd21, 2'b01,
                        second_ticket);
@@ -60,6 +72,8 @@ task automatic top_io_same_line_ids();
     tb_check(resp == 2'b00, "first write not OKAY");
     u_io.io_write_wait(second_ticket, resp);
     tb_check(resp == 2'b00, "second write not OKAY");
+    same_line_watch = 1'b0;
+    if (same_line_both_open) rounds_open++;
     read_io_line(address, seen);
 
     if (seen == first_then_second) begin
@@ -74,7 +88,9 @@ task automatic top_io_same_line_ids();
     u_l2.u_sb.sb_set_golden_line(line_of(address), seen, 2'b00);
     load_expect(15, address + 16, seen[128+:64], "core read after the two writes");
   end
-  $display("same-line writes: %0d in posting order, %0d reversed", both_orders[0], both_orders[1]);
+  $display("same-line writes: %0d in posting order, %0d reversed, %0d rounds with both open",
+           both_orders[0], both_orders[1], rounds_open);
+  tb_check(rounds_open > 0, "window not reached: no round had both writes open at once");
   u_io.io_set_backpressure(0, 0, 0, 0, 0);
   wait_quiet();
 endtask
