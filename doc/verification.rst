@@ -1011,7 +1011,8 @@ I/O and stash
      - An I/O read and a ReadUnique of an owned line, either order
    * - ``top_r5_io_same_id_order``
      - Producer and consumer: a payload write and a descriptor stash with
-       one AWID
+       one AWID. It counts the rounds in which both writes were taken before
+       the payload holder answered its snoop, and fails without one
    * - ``top_uc4_partitions_stash``
      - A stash to a line held in M invalidates the holder and hits on the
        next read

@@ -72,6 +72,7 @@ task automatic top_r5_io_same_id_order();
     l2_set_snoop_delay(5, 0, 0);
     wait_quiet();
   end
+  $display("rounds with both writes accepted before the snoop answer: %0d", rounds_raced);
   tb_check(rounds_raced > 0, "window not reached: no round had both writes accepted before the snoop answer");
 endtask
 
