@@ -1277,7 +1277,9 @@ Resets
      - Aim
    * - ``top_reset_under_traffic``
      - Reset in sixteen-core traffic, then a request presented during the
-       walk is taken in its last cycle
+       walk is taken in its last cycle. It counts the core reads open at the
+       last rising edge before the reset, as
+       ``cp_reset_with_reads_in_flight`` samples them, and fails without one
    * - ``top_reset_points``
      - Reset with the MSHRs nearly all taken, with an AXI burst half done,
        and during the walk of the previous reset. The test records the

@@ -3,6 +3,14 @@
 // every word, and memory with the dirty LLC copies laid over it compared with
 // the scoreboard's record.
 
+// Core reads open at the last rising edge before a reset, as
+// cp_reset_with_reads_in_flight samples them
+int reads_open_at_reset = 0;
+
+always @(posedge clk) begin
+  if (rst_n) reads_open_at_reset <= u_cover_mon.reads_open;
+end
+
 task automatic top_reset_under_traffic();
   int sets[$];
   nb_addr_t first_address;
@@ -34,6 +42,8 @@ task automatic top_reset_under_traffic();
   join
   $display("reset after %0d loads and %0d stores", owner_loads, owner_stores);
   apply_reset(5);
+  $display("core reads open at the reset: %0d", reads_open_at_reset);
+  tb_check(reads_open_at_reset > 0, "window not reached: no core read was open at the reset");
 
   // The L2s and LLC lost their lines, so memory is the new base
   owner_rebase();
