@@ -587,7 +587,10 @@ Coherence flows
        including a stale WriteBack
    * - ``top_two_core_races``
      - ReadUnique against ReadShared, two Upgrades, and Upgrade against
-       ReadUnique in both orders
+       ReadUnique in both orders. It counts the ReadUnique and ReadShared
+       rounds that linked in the slice, and the rounds of the other races in
+       which each request was taken before the other was answered. It fails
+       when any of the four counts is zero
    * - ``top_upgrade_grant_compack``
      - The line stays blocked until the UpgradeGrant's CompAck arrives
    * - ``top_evict_cross_backinval``
@@ -964,7 +967,9 @@ Partitions
        narrowed mask is enforced by the reclaim walk
    * - ``top_r9_partition_change``
      - A mask move and a limit drop under another partition's traffic, with
-       every reclaimed line's data in memory
+       every reclaimed line's data in memory. It counts the allocations made
+       while status reads still show the walk of the mask move, and fails
+       without one
    * - ``top_reclaim_mask_change``
      - A mask change while a reclaim walk runs starts a second walk
    * - ``top_uc4_partitions_stash``
@@ -1000,12 +1005,14 @@ I/O and stash
      - The slave never holds more line operations than ``IO_CAP``
    * - ``top_io_same_line_ids``
      - Two writes to one line, in order with one AWID and atomic per line
-       with two
+       with two. It counts the rounds in which both writes were open at the
+       port in one cycle, and fails without one
    * - ``top_io_read_vs_read_unique``
      - An I/O read and a ReadUnique of an owned line, either order
    * - ``top_r5_io_same_id_order``
      - Producer and consumer: a payload write and a descriptor stash with
-       one AWID
+       one AWID. It counts the rounds in which both writes were taken before
+       the payload holder answered its snoop, and fails without one
    * - ``top_uc4_partitions_stash``
      - A stash to a line held in M invalidates the holder and hits on the
        next read
@@ -1270,7 +1277,9 @@ Resets
      - Aim
    * - ``top_reset_under_traffic``
      - Reset in sixteen-core traffic, then a request presented during the
-       walk is taken in its last cycle
+       walk is taken in its last cycle. It counts the core reads open at the
+       last rising edge before the reset, as
+       ``cp_reset_with_reads_in_flight`` samples them, and fails without one
    * - ``top_reset_points``
      - Reset with the MSHRs nearly all taken, with an AXI burst half done,
        and during the walk of the previous reset. The test records the
