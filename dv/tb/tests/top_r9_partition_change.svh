@@ -63,6 +63,8 @@ task automatic top_r9_partition_change();
     for (int core = 0; core < 4; core++) begin
       fork
         automatic int worker = core;
+        // Start just ahead of the mask write, so that first touches meet the walk
+        wait_cycles(480);
         l2_random_traffic(worker, 120, llc_line(40, 200 + worker, 13), 8, 60, seed * 8 + worker);
       join_none
     end
