@@ -439,19 +439,14 @@ module nb_mem_port_chk
   else $error("%m: BREADY low after the first cycle out of reset");
 
   // Error lines. A failed B of an open write is logged on the write line
-  // three cycles after its handshake, and nothing else is. A failed R beat
-  // waits in the skid buffer for the line buffer, so the read line is checked
-  // by count: never more events than failed beats taken.
+  // three cycles after its handshake, and nothing else is.
   localparam int unsigned ReadSource = 0;
   localparam int unsigned WriteSource = 1;
 
   logic       failed_b;
   logic [2:0] failed_b_q;
-  logic       failed_r;
-  int         read_errors_open_q;
 
   assign failed_b = b_take && (mem_slice_bresp != 2'b00) && b_open_q[mem_slice_bid];
-  assign failed_r = r_take && (mem_slice_rresp != 2'b00) && r_open_q[mem_slice_rid];
 
   assert property (@(posedge clk) disable iff (!rst_n)
     mem_reg_err_valid[WriteSource] == failed_b_q[2])
@@ -460,18 +455,75 @@ module nb_mem_port_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      failed_b_q         <= '0;
-      read_errors_open_q <= 0;
+      failed_b_q <= '0;
     end else begin
       failed_b_q <= {failed_b_q[1:0], failed_b};
-      read_errors_open_q <= read_errors_open_q + int'(failed_r) -
-                            int'(mem_reg_err_valid[ReadSource]);
+    end
+  end
+
+  // A taken R beat of an open read may wait in the skid buffer before the
+  // line buffer takes it, so we follow every beat to its line-buffer write.
+  // A failed beat is logged on the read line two cycles after that write,
+  // which is three cycles after its handshake when the line buffer is ready,
+  // and nothing else is.
+  typedef struct {
+    int   id;
+    logic beat;
+    logic poison;
+    logic failed;
+  } r_rec_t;
+
+  r_rec_t       r_beats_q         [$];
+  logic         lb_write;
+  logic         failed_lb_write;
+  logic   [1:0] failed_lb_write_q;
+
+  assign lb_write = mem_lb_wr_valid && lb_mem_wr_ready;
+  assign failed_lb_write = lb_write && r_beats_q.size() > 0 && r_beats_q[0].failed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_beats_q.delete();
+      failed_lb_write_q <= '0;
+    end else begin
+      failed_lb_write_q <= {failed_lb_write_q[0], failed_lb_write};
+
+      if (lb_write) begin
+        assert (r_beats_q.size() > 0)
+        else $error("%m: line-buffer write for tracker %0d with no R beat taken", mem_lb_wr.trk);
+        if (r_beats_q.size() > 0) begin
+          assert (int'(mem_lb_wr.trk) == r_beats_q[0].id && mem_lb_wr.beat == r_beats_q[0].beat &&
+                  mem_lb_wr.poison == r_beats_q[0].poison)
+          else
+            $error(
+                "%m: line-buffer write tracker %0d beat %0d poison %0d, R beat id %0d beat %0d poison %0d",
+                mem_lb_wr.trk,
+                mem_lb_wr.beat,
+                mem_lb_wr.poison,
+                r_beats_q[0].id,
+                r_beats_q[0].beat,
+                r_beats_q[0].poison
+            );
+          void'(r_beats_q.pop_front());
+        end
+      end
+
+      if (r_take && r_open_q[mem_slice_rid]) begin
+        r_beats_q.push_back('{id: int'(mem_slice_rid), beat: r_beat_q[mem_slice_rid],
+                            poison: mem_slice_ruser || (mem_slice_rresp != 2'b00),
+                            failed: mem_slice_rresp != 2'b00});
+      end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    read_errors_open_q + int'(failed_r) >= int'(mem_reg_err_valid[ReadSource]))
-  else $error("%m: read error event without a failed R beat");
+    mem_reg_err_valid[ReadSource] == failed_lb_write_q[1])
+  else
+    $error(
+        "%m: read error line %0d, failed R beat written two cycles ago %0d",
+        mem_reg_err_valid[ReadSource],
+        failed_lb_write_q[1]
+    );
 
   // Entries in use as the maintenance drain sees them: one for every write
   // accepted two cycles ago and without a B two cycles ago, and one under
