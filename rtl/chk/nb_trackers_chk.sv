@@ -66,6 +66,9 @@ module nb_trackers_chk
     input nb_snp_msg_t          slice_l2_snp_msg,
     input logic                 ing_trk_snp_answer_valid,
     input nb_snp_answer_t       ing_trk_snp_answer,
+    input logic                 ing_trk_ack_valid,
+    input nb_ack_msg_t          ing_trk_ack,
+    input logic                 trk_reg_err_valid        [NB_TRK_ERR_SOURCES],
 
     // Internal state
     input nb_trk_vec_t   busy,
@@ -81,6 +84,8 @@ module nb_trackers_chk
     input nb_trk_t       fwd_src   [NB_TRACKERS],
     input nb_pipe_opcode_e rec_op  [NB_TRACKERS],
     input nb_core_t      rec_core  [NB_TRACKERS],
+    input nb_trk_vec_t   ack_expect,
+    input nb_core_mask_t snp_wait  [NB_TRACKERS],
     input nb_trk_mshr_view_t mshr_rec [NB_MSHRS],
     input nb_line_addr_t line      [NB_TRACKERS],
     input nb_trk_vec_t   pass_req,
@@ -628,6 +633,55 @@ module nb_trackers_chk
     for (int t = 0; t < NB_TRACKERS; t++) count += 32'(busy[t] && blocked[t]);
     return count;
   endfunction
+
+  // ---------------------------------------------------------------------
+  // Protocol error lines. A CompAck from a core that its tracker expects no
+  // CompAck from, or a snoop answer from a core that its tracker waits for
+  // no answer from, raises its own line in the next cycle, and nothing else
+  // raises either line.
+  localparam int unsigned AckSource = 0;
+  localparam int unsigned AnswerSource = 1;
+
+  logic ack_expected;
+  logic answer_expected;
+  logic ack_error;
+  logic answer_error;
+  logic ack_error_q;
+  logic answer_error_q;
+
+  assign ack_expected = ing_trk_ack.trk < nb_trk_t'(NB_TRACKERS) ?
+      ack_expect[ing_trk_ack.trk] && rec_core[ing_trk_ack.trk] == ing_trk_ack.core : 1'b0;
+  assign answer_expected = ing_trk_snp_answer.trk < nb_trk_t'(NB_TRACKERS) ?
+      snp_wait[ing_trk_snp_answer.trk][ing_trk_snp_answer.core] : 1'b0;
+  assign ack_error = ing_trk_ack_valid && !ack_expected;
+  assign answer_error = ing_trk_snp_answer_valid && !answer_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_error_q    <= 1'b0;
+      answer_error_q <= 1'b0;
+    end else begin
+      ack_error_q    <= ack_error;
+      answer_error_q <= answer_error;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) trk_reg_err_valid[AckSource] == ack_error_q)
+  else
+    $error(
+        "%m: CompAck error line %0d, unexpected CompAck %0d",
+        trk_reg_err_valid[AckSource],
+        ack_error_q
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_reg_err_valid[AnswerSource] == answer_error_q)
+  else
+    $error(
+        "%m: snoop answer error line %0d, unexpected answer %0d",
+        trk_reg_err_valid[AnswerSource],
+        answer_error_q
+    );
 
   cp_atomic_ahead_of_upgrade :
   cover property (@(posedge clk) disable iff (!rst_n) chained(NB_OP_ATOMIC, NB_OP_UPGRADE));
