@@ -51,7 +51,7 @@ module nb_mem_rd
     input  logic                            wr_rd_free_valid,
     input  logic          [NB_MEM_ID_W-1:0] wr_rd_free_idx,
 
-    // Error event, held until taken
+    // Error event, one cycle per failed beat
     output logic          rd_err_valid,
     output nb_line_addr_t rd_err_line
 );

@@ -57,7 +57,7 @@ module nb_mem_wr
     output logic                            wr_rd_free_valid,
     output logic          [NB_MEM_ID_W-1:0] wr_rd_free_idx,
 
-    // Error event, held until taken
+    // Error event, one cycle per failed B
     output logic          wr_err_valid,
     output nb_line_addr_t wr_err_line,
 
