@@ -220,16 +220,16 @@ checkers of ``dv/tb`` is listed below.
      - Where
      - What it rests on
    * - ``a_pass_bounded``: a pass leaves the pipe within 5 cycles
-     - ``rtl/chk/nb_trackers_chk.sv`` line 448
+     - ``rtl/chk/nb_trackers_chk.sv`` line 453
      - The pipe's fixed depth
    * - ``a_wait_bound``: a line-buffer writer is denied at most once per
        other writer of its array
      - ``rtl/chk/nb_line_buf_chk.sv`` line 160
      - The array's write arbitration, which counts only cycles in which
        the writer already asks
-   * - ``BREADY`` low at most 4 cycles after a B with an error
-     - ``rtl/chk/nb_mem_port_chk.sv`` line 427
-     - The slice's own ready, which never waits for memory
+   * - ``BREADY`` low only in the first cycle after reset
+     - ``rtl/chk/nb_mem_port_chk.sv`` line 438
+     - The slice's own ready, which never waits for memory or the error log
    * - The verdict 3 cycles after a halving
      - ``rtl/chk/nb_learn_chk.sv`` line 31
      - The learning unit's fixed latency
@@ -1249,6 +1249,39 @@ Errors
        ``top_error_kinds_same_cycle``. Both counters must move and the test
        fails unless an AXI read and an AXI write error reached the register
        block in one cycle at least once (design review row E2)
+
+The error lines into the register block are checked exactly by the bound
+checkers, each against its own handshakes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Error line rule
+   * - ``nb_mem_port_chk``
+     - The write line is high exactly three cycles after a B of an open
+       write with ``bresp`` other than OKAY. Every R beat of an open read
+       is followed to its line-buffer write, which must come in R order
+       with the beat's tracker, beat number and poison. The read line is
+       high exactly two cycles after the line-buffer write of a beat with
+       ``rresp`` other than OKAY, which is three cycles after its R
+       handshake when the line buffer takes it at once
+   * - ``nb_trackers_chk``
+     - The CompAck line is high exactly one cycle after the tracker file
+       sees a CompAck for a tracker out of range, one that expects no
+       CompAck, or one recorded for another core. The snoop answer line is
+       high exactly one cycle after it sees a snoop answer for a tracker out
+       of range or one that waits for no answer from that core
+
+In each case no other cycle may raise the line. A deliberate fault on a copy
+of ``rtl/`` shows that each rule can fail. With the read line's event flop
+tied to 0 in ``nb_mem_rd``, ``tb_mem_port`` stops on seeds 1 to 3 on "read
+error line 0, failed R beat written two cycles ago 1". With the snoop answer
+flop of ``nb_trk_errors`` tied to 0, ``tb_trackers`` stops on seeds 1 to 3 on
+"snoop answer error line 0, unexpected answer 1", and with the CompAck flop
+tied to 0 it stops on seed 1 on "CompAck error line 0, unexpected CompAck
+1".
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
