@@ -1280,8 +1280,7 @@ tied to 0 in ``nb_mem_rd``, ``tb_mem_port`` stops on seeds 1 to 3 on "read
 error line 0, failed R beat written two cycles ago 1". With the snoop answer
 flop of ``nb_trk_errors`` tied to 0, ``tb_trackers`` stops on seeds 1 to 3 on
 "snoop answer error line 0, unexpected answer 1", and with the CompAck flop
-tied to 0 it stops on seed 1 on "CompAck error line 0, unexpected CompAck
-1".
+tied to 0 on "CompAck error line 0, unexpected CompAck 1".
 
 The scoreboard does not model damaged marks. When an atomic comes back
 poisoned it poisons only the beat of the word in its record of the line, so
