@@ -123,8 +123,11 @@ The final RTL is the `rtl/` of `43eca02`. Against the RTL of `ed4c812` it
 gives the tracker file and the memory port one error line per source
 (design review rows E1 and E2) and makes the line operations of an I/O burst
 take effect in beat order (row P2). Checkers and tests changed with it (rows
-CF1 and CF2). Later commits change documents, constraints and the reasons
-of listed proofs only.
+CF1 and CF2). Later commits change no logic of `rtl/`: two comments of the
+memory port, and the checkers of `rtl/chk/` (exact checks of the AXI read
+and protocol error lines, and the row-collision check of the RAM wrapper,
+which now starts at the second clock edge like the other power-on checks).
+They also change tests, proofs, constraints and documents.
 
 These criteria hold:
 
@@ -161,9 +164,12 @@ These criteria do not hold:
   file beside their parts has no layout.
 - Total hits on lines shared by every core differ from the model replayed in
   port handshake order by 2.79% to 5.32%, against the 2% of use case 2.
-- The whole-lifetime completion bound is undecided. The stages each tracker
-  life enters are checked against the flows of `trk_sum` only to 20 steps
-  (`trk_life_bmc`), and the unbounded `trk_life` is undecided.
+- The whole-lifetime completion bound (`trk_bound`) is undecided as one
+  proof. It is proved in parts: stage bounds, step rules and the retirement
+  hold, their sum along every flow of `trk_sum`, and, since `trk_life` now
+  closes by k-induction, that every life enters only the stages of one of
+  those flows. That nothing outside the priced stages makes a tracker wait
+  is read off the RTL.
 - top_fwd_stale_wbb fails, because its window cannot be built at the slice's
   ports.
 - CI takes longer than the half hour the requirements aim at.
@@ -200,7 +206,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | RTL line and branch coverage | 90% | lines 99.0%, branches 98.7% (CI run on `43eca02`) | `make coverage` |
 | Cover points of the test plan | every point hit | 137 of 137 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 34 rows: 31 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,603 s in the CI run on `43eca02` | `make mutants` |
-| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (610 s) and to 18 steps, both in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is checked to 20 steps in CI (`trk_life_bmc`, 86 s); its unbounded form `trk_life` is undecided. The whole-lifetime bound is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
+| SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (610 s) and to 18 steps, both in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is proved without a bound by k-induction (`trk_life`, 79 s, in CI) and to 20 steps (`trk_life_bmc`, 62 s), which catches a planted fault that the induction depth of 2 does not reach. The whole-lifetime bound as one proof (`trk_bound`) is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
 | Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
 | Setup at WC before placement, full size, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
 | Cells and macros, full size, RTL of `ed4c812` | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
@@ -246,7 +252,7 @@ only on its listed seed and with its listed failure message.
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the RTL of `ed4c812` `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants run beside `make test`. The run on `43eca02` took 70 minutes on a machine shared with layouts and other simulations, and it has not been timed on a free machine. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
-| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps in CI. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. The unbounded stage record (`trk_life`, k-induction) is undecided, so which stages a life enters is checked only to 20 steps. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
+| Formal | The whole-lifetime completion bound (`trk_bound`) and the unbounded `trk_flow` are undecided, and `trk_flow` runs to 30 steps in CI. The cover task of the tracker harness did not finish through sby. With each cover turned into an assertion, abc bmc3 reached five of its six events, but not a retirement candidate held three cycles in a row, which may not be reachable at four trackers. That nothing outside the priced stages makes a tracker wait is still read off the RTL. The snoop bound assumes plans with at most two target cores (doc/formal.rst) |
 | Coverage | `cp_upgrade_grant_dirty` is reached only through a backdoor, and `cp_ack_backpressure_held` only from a CompAck presented during the initialization walk (doc/verification.rst) |
 | Learning halving in random traffic | top_random_16core and top_random_hot never reach a core's 128th sample eviction. top_learn_halving_random does, but it takes the learning events from inside the slice, because under full traffic no model can tell which write-backs are stale, so it checks their classification only against counts at the ports |
 | Reclaim and flush walks | A way that stays busy holds its walk until it frees, because nothing bounds the time spent on one way. tb_maint, the unit testbench of the walks and their queue, checks the deferral and revisit of ways and SF sets at 16 sets. An early revisit may give way to the next sweep slot before it issues, and a squashed revisit stays queued instead of being repeated at once (doc/microarchitecture.rst), so the testbench counts these instead of failing on them |
