@@ -207,15 +207,12 @@ figures are at `LLC_SETS=256` in Verilator.
 | Cover points of the test plan | every point hit | 137 of 137 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 34 rows: 31 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,603 s in the CI run on `43eca02` | `make mutants` |
 | SymbiYosys at four trackers | one live tracker per line, completion within a stated bound, no holder dropped by the SF | SF holder rule proved (k-induction). Line rule, retirement hold and chain invariants proved without a bound by `trk_line_pdr` (610 s) and to 18 steps, both in CI. Completion bound proved as stage bounds and step rules, their sum along every flow checked by `trk_sum` (149 cycles against `LIFE_MAX` = 160), and `trk_flow` to 30 steps in CI (298 s). That each life enters only the stages of one of the 24 flows of `trk_sum`, on the right side of its later pass, is proved without a bound by k-induction (`trk_life`, 79 s, in CI) and to 20 steps (`trk_life_bmc`, 62 s), which catches a planted fault that the induction depth of 2 does not reach. The whole-lifetime bound as one proof (`trk_bound`) is undecided. Line-buffer write rule and wait bounds proved without a bound (`lb_wait_slice`, `lb_wait_unit`, 29 s and 32 s) | `make formal` |
-| Setup at WC before placement, full size, RTL of `55edead` | no negative slack | +280.1 ps, no failing endpoint, worst register path +297.2 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 16.8 min | `make synth` |
+| Setup at WC before placement, full size, final RTL | no negative slack | +319.3 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +466.7 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 63.9 min, on the tree of `a17f367` beside layouts and simulations | `make synth` |
+| Cells and macros, full size, final RTL | none stated | 772,537 cells (trackers 175,323), 91,555 flops, 736 macros | `make synth` |
+| Setup at WC before placement, 256 KiB, final RTL | no negative slack | +306.0 ps, no failing endpoint (the same port path), worst register path +480.0 ps (the P1 CAM line to the I/O write side's `entry_ops_q`). Hold before CTS +0.6 ps at WC and -23.1 ps at BC. 59.2 min, beside the full-size run | `make -C syn synth SYNTH_SETS=256` |
+| Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 574,096 cells, 74,877 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Setup at WC before placement, full size, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
-| Cells and macros, full size, RTL of `ed4c812` | none stated | 771,928 cells (trackers 174,847), 91,550 flops, 736 macros | `make synth` |
-| Setup at WC before placement, full size, RTL of `b265dbf` | no negative slack | +254.5 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +331.0 ps. Hold before CTS -0.1 ps at WC and -25.9 ps at BC. 53 min | `make synth` |
-| Cells and macros, full size, RTL of `b265dbf` | none stated | 771,375 cells (trackers 176,130), 91,515 flops, 736 macros | `make synth` |
 | Setup at WC before placement, 256 KiB, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
-| Cells of the 256 KiB slice, RTL of `ed4c812` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,234 cells, 74,872 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
-| Setup at WC before placement, 256 KiB, RTL of `b265dbf` | no negative slack | +274.9 ps, no failing endpoint (the same port path), worst register path +334.2 ps. Hold before CTS +0.6 ps at WC and -22.0 ps at BC. 34 min | `make -C syn synth SYNTH_SETS=256` |
-| Cells of the 256 KiB slice, RTL of `b265dbf` | none stated (past 40,000 cells a block may be laid out unit by unit) | 573,388 cells, 74,837 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Unit and part layouts at 3.0 ns, constraints of `b5e372f` (crossings on every unregistered port between parts) | every net routed, no DRC, no negative setup or hold at WC and BC | nb_decide passes (+21.8 ps setup at WC, +17.4 ps hold at BC, on the tree of `f8e2f96`, whose constraints for it are those of `b5e372f`). nb_trk_cam misses setup at WC by 10.5 ps after two tries (`p4_valid` to `p4_match`), with every net routed and no DRC. The layout of nb_trk_table was stopped in detailed routing. The other units whose constraints changed (nb_snoop_engine, nb_trk_alloc, nb_part, nb_trk_complete, nb_data_bank, nb_maint, nb_scrub, nb_ingress, nb_issue_arb, nb_trk_errors, nb_regs, nb_io_port) have no layout under them | `make pnr` step for each unit (doc/physical.rst) |
 | Unit and part layouts at 3.0 ns, earlier constraints | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines passed. On the RTL of `ed4c812`: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps), nb_maint (+861.9 ps, +0.7 ps) and nb_regs (+137.9 ps, +7.3 ps). On earlier RTL whose files of the unit had not changed by `ed4c812` (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. nb_trk_errors, nb_regs, nb_mem_port and nb_io_port changed again in the final RTL. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
@@ -246,7 +243,7 @@ only on its listed seed and with its listed failure message.
 | Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2.79% to 5.32% more hits over seeds 1 to 4, and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 0.9%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
 | End-of-test flush | top_policy_exact skips the final flush comparison (`+no_final_flush`), because it checks every snoop against its one-request model, which has no flush |
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
-| Cells | The 256 KiB slice has 573,388 cells, far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
+| Cells | The 256 KiB slice has 574,096 cells (final RTL), far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
 | Crossings between parts | syn/constraint.sdc now gives a crossing time on both sides of every unregistered port between two parts of the tag pipeline and the tracker file and between a part and its slice neighbours (270 of 455 port pairs that are not a flop on both sides), from arrivals and needs of the parts synthesized alone, read by hand (doc/physical.rst). Two P4 paths do not fit one cycle when the parts' figures and the glue of nb_trackers are added before wires: the CAM's `p4_match` through the chain picks of nb_trackers into the table's `succ_p4` and chain inputs (-210 ps), and `fwd_release` through the unpin decode (-116 ps). `make synth` times them whole and finds no failing endpoint (RTL of `ed4c812`), so the sum of the parts' worst figures is pessimistic there, but the split constraints cannot give both parts their need. The other 118 pairs, between units that are not parts, keep the 900 ps port model. In 41 of them the driver arrives after 900 ps, all positive before wires in the sum, and crossings halfway between arrival and need made five units fail before placement, so those valid/ready chains need a budget per chain |
 | Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the RTL of `ed4c812` `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
