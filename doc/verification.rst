@@ -189,7 +189,7 @@ A failing test that is not fixed yet is listed in
 seed, a fixed piece of its failure message and the reason, separated by
 ``|``::
 
-   top_snprsp_accept_bound:2 | phase 2: no SNPRSP beat was held | Window not reached ...
+   top_policy_hits_shared:1 | hits differ by more than 2% | The slice has 2.79% more hits ...
 
 A unit testbench runs on seed 1 only and is listed as ``tb_maint:1``. The
 failure message of a run is the first line of its log that reports a
