@@ -100,7 +100,10 @@ set_output_delay -min [expr {-$io_min}] {*}$reference [all_outputs]
 # times these paths whole. p4_match crosses at 2,350 ps because the routed
 # CAM needs about 2,290 ps from p4_valid, and fwd_ok at 900 ps because the
 # routed CAM missed 1,450 ps at p1_fwd from fwd_ok at 1,000 ps, while the
-# table delivers fwd_ok by about 650 ps before placement.
+# table delivers fwd_ok by about 650 ps before placement. alloc_valid
+# crosses from nb_decide to the CAM at 1,800 ps, because the routed nb_decide
+# kept 438 ps there while the routed CAM missed p4_match by 10.5 ps from
+# p4_valid at 1,850 ps.
 #
 # unit, direction, crossing time (ps), ports
 set crossings {
@@ -127,7 +130,7 @@ set crossings {
   nb_decide      out  900 {upd_valid}
   nb_decide      out 1100 {err err_cnt* err_valid}
   nb_decide      out 1450 {alloc_rec* alloc_plan*}
-  nb_decide      out 1850 {alloc_valid}
+  nb_decide      out 1800 {alloc_valid}
   nb_decide      out 1900 {llc_next* maint_result* spare_free}
   nb_decide      out 1950 {upd_plan*}
   nb_decide      out 2000 {bank_valid* bank_req* credit_valid credit_egress credit_bankq*}
@@ -161,7 +164,7 @@ set crossings {
   nb_trk_cam     in   400 {in_cam* succ_valid* line*}
   nb_trk_cam     in   900 {fwd_ok*}
   nb_trk_cam     in  1450 {p4_line*}
-  nb_trk_cam     in  1850 {p4_valid}
+  nb_trk_cam     in  1800 {p4_valid}
   nb_trk_cam     out 1100 {p1_match* p1_hit p1_tail*}
   nb_trk_cam     out 1450 {p1_fwd}
   nb_trk_cam     out 2350 {p4_match*}
