@@ -142,3 +142,10 @@ NB_PARTS = nb_trk_errors nb_trk_alloc nb_trk_req_store nb_tag_lookup nb_part nb_
 ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port nb_ram_sp_staged nb_line_buf),)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# Setup repair of the CAM keeps 25 ps in hand. The flow repairs setup only up
+# to global routing, and detailed routing then took 6 to 11 ps from the path
+# of p4_valid to p4_match in two layouts that had passed global routing.
+ifeq ($(NB_TOP),nb_trk_cam)
+export SETUP_SLACK_MARGIN = 25
+endif
