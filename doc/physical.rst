@@ -1854,7 +1854,7 @@ out, and its share is what is left.
        ``displace`` and ``succ_ins``
      - 400, 2,300, 2,550
      - CAM 488 from ``line``, 441 from ``p4_line`` (1,450), 276 from
-       ``p4_valid`` (1,850), table at most 257 from any of these inputs
+       ``p4_valid`` (1,800), table at most 257 from any of these inputs
    * - table ``retire_ok`` to the retirement picks to ``release_now`` and
        ``unblock``
      - 1,000, 2,300 and 2,550
@@ -2004,28 +2004,28 @@ receiver's time after it.
      - 1,622
      - 0
      - 1,964
-     - 1,850
+     - 1,800
      - 343
    * - ``alloc_valid``
      - table ``p4_alloc`` (decoded)
      - 1,622
      - 294
      - 2,238
-     - 1,850, 2,150
+     - 1,800, 2,150
      - 322
    * - ``alloc_valid``
      - table ``succ_p4`` and the other chain inputs
      - 1,622
      - 390
      - 2,683
-     - 1,850, 2,550
+     - 1,800, 2,550
      - 690
    * - ``alloc_valid``
      - snoop engine ``trk_snp_load_valid``
      - 1,622
      - 0
      - 2,271
-     - 1,850
+     - 1,800, 1,850
      - 649
    * - ``upd_valid``
      - table ``upd`` (decoded)
@@ -2139,6 +2139,11 @@ receiver's time after it.
      - 2,858
      - 2,550, 2,700
      - -116
+
+``alloc_valid`` crossed at 1,850 ps in the first layouts under these
+crossings and now leaves ``nb_decide`` at 1,800 ps, for the CAM (see
+`Layouts under the P4 and P1 crossings`_). The snoop engine and ``nb_maint``
+still take it at 1,850 ps, which leaves those two pairs 50 ps for wires.
 
 The audit found two more faults of the old crossings. The CAM's P1 inputs
 come from the stage register ``p1_op_q`` but were taken at 900 ps, and the
@@ -2354,7 +2359,7 @@ Results
      - 12,583
      - 1,116.1
      - 72 min (2)
-   * - ``nb_decide``, P4 crossings
+   * - ``nb_decide``, P4 crossings, ``alloc_valid`` at 1,850 ps
      - 14,342 of 14,342
      - 0
      - 21.8 / 0.0
@@ -2364,7 +2369,7 @@ Results
      - 12,664
      - 1,123.8
      - 31 min (3)
-   * - ``nb_trk_cam``, P4 crossings, first try (fails setup)
+   * - ``nb_trk_cam``, P4 crossings, ``alloc_valid`` at 1,850 ps, first try (fails setup)
      - 17,724 of 17,724
      - 0
      - -33.3 / -42.9
@@ -2374,7 +2379,7 @@ Results
      - 14,024
      - 1,707.3
      - 16 min (3)
-   * - ``nb_trk_cam``, P4 crossings, second try (fails setup)
+   * - ``nb_trk_cam``, P4 crossings, ``alloc_valid`` at 1,850 ps, second try (fails setup)
      - 17,733 of 17,733
      - 0
      - -10.5 / -21.1
@@ -2669,56 +2674,99 @@ constraints of ``nb_decide``, ``nb_trk_cam``, ``nb_trk_table``,
 out again from an empty folder with the step that ``make pnr`` runs for its
 line (``make -C syn unit UNIT=<unit> UNIT_STAGE=finish`` with
 ``NUM_CORES=3``), one at a time, and judged with ``syn/summary.py
---release``. ``nb_decide`` was laid out on the tree of ``f8e2f96``, whose
-constraints for it are those of ``b5e372f``. The joined slack of a crossing from two layouts
-is the driver's slack at its output plus the receiver's slack at its input,
-both read by hand from the routed layouts with extracted parasitics and the
-propagated clock. Because each slack counts the 60 ps setup uncertainty,
-the sum counts it twice.
+--release``. The joined slack of a crossing from two layouts is the driver's
+slack at its output plus the receiver's slack at its input, both read by
+hand from the routed layouts with extracted parasitics and the propagated
+clock. Because each slack counts the 60 ps setup uncertainty, the sum counts
+it twice.
 
-``nb_decide`` meets every criterion:
+The present crossings are those of ``25b9d08``. The layouts below ran on
+that tree or on the tree of ``1e0357a``, which has the same constraints and
+adds only the setup margin of the CAM to ``syn/config.mk``. The router peak
+is the peak memory of the detailed-routing step in its log.
+
+.. list-table:: Layouts under the present crossings, ``make pnr`` step of each unit at 3.0 ns (slack in ps)
+   :header-rows: 1
+
+   * - Unit
+     - Tree
+     - Routed nets
+     - DRC
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - Cells
+     - Cell area (um2)
+     - Flow time
+     - Router peak
+   * - ``nb_trk_cam``, first try (fails setup)
+     - ``25b9d08``
+     - 17,715 of 17,715
+     - 0
+     - -3.1 / -3.1
+     - 244.5 / 0.0
+     - 122.1
+     - 46.1
+     - 14,015
+     - 1,703.6
+     - 16 min (3)
+     - 2.9 GB
+
+.. code-block:: text
+
+   nb_trk_cam     FAIL  nets 17715/17715 routed, DRC 0, WC setup -3.1/-3.1, hold WC 122.1 BC 46.1, BC setup 244.5 ps, cells 14015, area 1703.6 um2, 16 min  missed: setup at WC
+
+The first try of ``nb_trk_cam`` under the present crossings misses setup at
+WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
+routing left that path +2.7 ps, and detailed routing took about 6 ps of it,
+as it took 10.6 ps from the +0.1 ps that the second try at 1,850 ps had after
+global routing. Of the 493 ps from ``p4_valid`` to the pin, about 220 ps are
+the input and the buffer tree that carries it to the compares of all 80
+trackers. The other ports of the CAM keep at least 30.5 ps (``line`` to
+``p1_hit``), and ``fwd_ok`` to ``p1_fwd`` keeps 42.7 ps. The flow repairs
+setup only up to global routing, so the second try keeps 25 ps in hand in
+that repair (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``) and changes
+nothing else.
+
+The first layouts under these crossings had ``alloc_valid`` cross at
+1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
+whose constraints for it are those of ``b5e372f``, and met every criterion:
 
 .. code-block:: text
 
    nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 31 min
 
-Its worst path now runs from ``look`` (850 ps) to ``upd_plan`` (1,950 ps),
-which the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec``
-and ``alloc_plan`` (1,450 ps) follow at 36.1 and 48.4 ps. ``alloc_valid``
-keeps 438.3 ps in the layout, against 168.5 ps before placement, and
-``bank_req`` keeps 99.4 ps. The router peaked at 2.7 GB.
+Its worst path ran from ``look`` (850 ps) to ``upd_plan`` (1,950 ps), which
+the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec`` and
+``alloc_plan`` (1,450 ps) followed at 36.1 and 48.4 ps. ``alloc_valid``
+kept 438.3 ps in the layout, against 168.5 ps before placement, and
+``bank_req`` kept 99.4 ps. The router peaked at 2.7 GB.
 
-The first layout of ``nb_trk_cam`` under these crossings routed every one of
+The first layout of ``nb_trk_cam`` under those crossings routed every one of
 its 17,724 nets with no DRC in 16 minutes, but missed setup at WC by 33.3 ps
 (TNS -42.9 ps) from ``fwd_ok`` (then 1,000 ps) to ``p1_fwd`` (1,450 ps), and
-by 4.2 ps from ``p4_valid`` (1,850 ps) to ``p4_match`` (then 2,300 ps). Hold
-was +121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
+by 4.2 ps from ``p4_valid`` to ``p4_match`` (then 2,300 ps). Hold was
++121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
 cells. The table delivers ``fwd_ok`` by about 650 ps before placement, so
 ``fwd_ok`` now crosses at 900 ps on both sides. ``p4_match`` now crosses at
 2,350 ps, which takes the 50 ps from the glue's share of a path that misses
-anyway. The second try and every later layout in this section run on the
-tree of ``b5e372f``.
-
-The second try of ``nb_trk_cam`` passes everything but setup at WC, which it
-misses by 10.5 ps (TNS -21.1 ps, five endpoints), all from ``p4_valid`` to
-``p4_match``:
+anyway. The second try ran on the tree of ``b5e372f`` and passed everything
+but setup at WC, which it missed by 10.5 ps (TNS -21.1 ps, five endpoints),
+all from ``p4_valid`` to ``p4_match``:
 
 .. code-block:: text
 
    nb_trk_cam     FAIL  nets 17733/17733 routed, DRC 0, WC setup -10.5/-21.1, hold WC 119.1 BC 44.0, BC setup 208.0 ps, cells 14033, area 1704.9 um2, 18 min  missed: setup at WC
 
-``fwd_ok`` to ``p1_fwd`` now keeps 18.3 ps, and the P1 compare 9.6 ps. That
-is the best figure of two tries, and the part is listed as a miss. The path
-to change is in the RTL: ``alloc_valid`` of ``nb_decide`` qualifies every
-one of the 80 compares of the CAM's P4 match, so the CAM's share starts at
-the latest of the plan's outputs and fans out across the die. In the routed
-``nb_decide``, ``alloc_valid`` has 438.3 ps to spare at 1,850 ps, so the
-joined slack of that crossing from the two layouts is +427.8 ps and the
-miss is one of sharing, not of the path. We timed both routed layouts again
-by hand with ``alloc_valid`` at 1,800 ps: the CAM then keeps +39.5 ps on
-``p4_valid`` and +9.6 ps overall, and ``nb_decide`` keeps +388.3 ps on
-``alloc_valid`` and +21.8 ps overall. The constraints are left at 1,850 ps,
-because a changed crossing needs layouts of both parts again.
+``alloc_valid`` of ``nb_decide`` qualifies every one of the 80 compares of
+the CAM's P4 match, so the CAM's share starts at the latest of the plan's
+outputs and fans out across the die. In the routed ``nb_decide``
+``alloc_valid`` had 438.3 ps to spare at 1,850 ps, so the miss was one of
+sharing, not of the path. Timed again by hand with ``alloc_valid`` at
+1,800 ps, the two routed layouts gave the CAM +39.5 ps on ``p4_valid`` and
++9.6 ps overall, and ``nb_decide`` +388.3 ps on ``alloc_valid`` and +21.8 ps
+overall. That is the crossing the present constraints give.
 
 .. list-table:: Joined slack of the P4 crossings from the routed layouts (ps, WC)
    :header-rows: 1
@@ -2727,7 +2775,7 @@ because a changed crossing needs layouts of both parts again.
      - Driver slack at its output
      - Receiver slack at its input
      - Joined slack
-   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450), ``alloc_valid`` at 1,850
      - 36.1
      - 199.8
      - 235.9
@@ -2739,8 +2787,8 @@ because a changed crossing needs layouts of both parts again.
 The layout of ``nb_trk_table`` (8 MSHRs and 8 WBBs, tree of ``b5e372f``)
 was stopped in its first detailed routing pass, at 60% with 2,799
 violations and a router of 6.9 GB, and has no result. The other units whose
-constraints changed have no layout under them yet, so their rows above are
-of the earlier crossing times.
+constraints changed have no layout under the present crossings yet, so their
+rows above are of the earlier crossing times.
 
 Gate-level check
 ----------------
@@ -3005,7 +3053,11 @@ Not run
 * ``make synth`` on the tree with the P4 and P1 crossings. The two P4 paths
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
-* Layouts under the P4 and P1 crossings of ``nb_trk_errors``, ``nb_regs``
-  and ``nb_io_port``, whose RTL was being changed at the time.
+* Layouts under the present crossings of ``nb_decide``, ``nb_trk_table``,
+  ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
+  ``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
+  ``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``, and a
+  passing one of ``nb_trk_cam`` (see `Layouts under the P4 and P1
+  crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
