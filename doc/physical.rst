@@ -2712,10 +2712,23 @@ is the peak memory of the detailed-routing step in its log.
      - 1,703.6
      - 16 min (3)
      - 2.9 GB
+   * - ``nb_decide``
+     - ``25b9d08``
+     - 14,342 of 14,342
+     - 0
+     - 21.8 / 0.0
+     - 279.5 / 0.0
+     - 64.1
+     - 17.4
+     - 12,664
+     - 1,123.8
+     - 16 min (3)
+     - 2.8 GB
 
 .. code-block:: text
 
    nb_trk_cam     FAIL  nets 17715/17715 routed, DRC 0, WC setup -3.1/-3.1, hold WC 122.1 BC 46.1, BC setup 244.5 ps, cells 14015, area 1703.6 um2, 16 min  missed: setup at WC
+   nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 16 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2728,6 +2741,13 @@ trackers. The other ports of the CAM keep at least 30.5 ps (``line`` to
 setup only up to global routing, so the second try keeps 25 ps in hand in
 that repair (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``) and changes
 nothing else.
+
+``nb_decide`` meets every criterion. Its layout gives the same figures as
+its layout with ``alloc_valid`` at 1,850 ps below, and the worst slack at
+each of its ports equals that layout's timed again by hand at 1,800 ps.
+``alloc_valid`` leaves at 1,352 ps and keeps 388.3 ps, so the earlier
+crossing cost the flow nothing there. The worst path is still ``look`` to
+``upd_plan`` (21.8 ps), which global routing had left with 4.1 ps.
 
 The first layouts under these crossings had ``alloc_valid`` cross at
 1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
@@ -2772,14 +2792,27 @@ overall. That is the crossing the present constraints give.
    :header-rows: 1
 
    * - Crossing
+     - Layouts
      - Driver slack at its output
      - Receiver slack at its input
      - Joined slack
-   * - ``alloc_rec`` to CAM ``p4_line`` (1,450), ``alloc_valid`` at 1,850
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - present crossings, CAM first try
+     - 36.1
+     - 183.8
+     - 219.9
+   * - ``alloc_valid`` to CAM ``p4_valid`` (1,800)
+     - present crossings, CAM first try
+     - 388.3
+     - -3.1
+     - 385.2
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - ``alloc_valid`` at 1,850, CAM second try
      - 36.1
      - 199.8
      - 235.9
    * - ``alloc_valid`` to CAM ``p4_valid`` (1,850)
+     - ``alloc_valid`` at 1,850, CAM second try
      - 438.3
      - -10.5
      - 427.8
@@ -3053,7 +3086,7 @@ Not run
 * ``make synth`` on the tree with the P4 and P1 crossings. The two P4 paths
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
-* Layouts under the present crossings of ``nb_decide``, ``nb_trk_table``,
+* Layouts under the present crossings of ``nb_trk_table``,
   ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
   ``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
   ``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``, and a
