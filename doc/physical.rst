@@ -2724,11 +2724,37 @@ is the peak memory of the detailed-routing step in its log.
      - 1,123.8
      - 16 min (3)
      - 2.8 GB
+   * - ``nb_trk_cam``, second try
+     - ``1e0357a``
+     - 17,715 of 17,715
+     - 0
+     - 17.9 / 0.0
+     - 247.9 / 0.0
+     - 122.8
+     - 46.3
+     - 14,015
+     - 1,704.1
+     - 15 min (3)
+     - 2.9 GB
+   * - ``nb_trk_errors``
+     - ``1e0357a``
+     - 151 of 151
+     - 0
+     - 192.3 / 0.0
+     - 273.0 / 0.0
+     - 59.7
+     - 22.3
+     - 147
+     - 7.9
+     - 1 min (3)
+     - 1.1 GB
 
 .. code-block:: text
 
    nb_trk_cam     FAIL  nets 17715/17715 routed, DRC 0, WC setup -3.1/-3.1, hold WC 122.1 BC 46.1, BC setup 244.5 ps, cells 14015, area 1703.6 um2, 16 min  missed: setup at WC
    nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 16 min
+   nb_trk_cam     PASS  nets 17715/17715 routed, DRC 0, WC setup 17.9/0.0, hold WC 122.8 BC 46.3, BC setup 247.9 ps, cells 14015, area 1704.1 um2, 15 min
+   nb_trk_errors  PASS  nets 151/151 routed, DRC 0, WC setup 192.3/0.0, hold WC 59.7 BC 22.3, BC setup 273.0 ps, cells 147, area 7.9 um2, 1 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2742,12 +2768,25 @@ setup only up to global routing, so the second try keeps 25 ps in hand in
 that repair (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``) and changes
 nothing else.
 
+The second try of ``nb_trk_cam`` meets every criterion. After global routing
+every path kept at least 25.3 ps, and the routed layout keeps 17.9 ps on
+``p4_valid`` to ``p4_match``. The repair sized up the buffers of ``p4_valid``
+and added no cell (14,015 cells, 0.5 um2 more than the first try). The P1
+compare keeps 34.9 ps (``line`` to ``p1_tail``) and ``fwd_ok`` to ``p1_fwd``
+47.3 ps.
+
 ``nb_decide`` meets every criterion. Its layout gives the same figures as
 its layout with ``alloc_valid`` at 1,850 ps below, and the worst slack at
 each of its ports equals that layout's timed again by hand at 1,800 ps.
 ``alloc_valid`` leaves at 1,352 ps and keeps 388.3 ps, so the earlier
 crossing cost the flow nothing there. The worst path is still ``look`` to
 ``upd_plan`` (21.8 ps), which global routing had left with 4.1 ps.
+
+``nb_trk_errors`` now has one report line for each of its two sources and
+two flops (design review row E1). It meets every criterion on its die at 2%.
+Its worst setup path runs from those flops to ``trk_reg_err_valid``, which
+crosses at 400 ps, with 192.3 ps to spare, and its worst hold slack at BC,
+22.3 ps, is on the same outputs.
 
 The first layouts under these crossings had ``alloc_valid`` cross at
 1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
@@ -2796,6 +2835,16 @@ overall. That is the crossing the present constraints give.
      - Driver slack at its output
      - Receiver slack at its input
      - Joined slack
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - present crossings, CAM second try
+     - 36.1
+     - 176.7
+     - 212.8
+   * - ``alloc_valid`` to CAM ``p4_valid`` (1,800)
+     - present crossings, CAM second try
+     - 388.3
+     - 17.9
+     - 406.2
    * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
      - present crossings, CAM first try
      - 36.1
@@ -3088,9 +3137,8 @@ Not run
   only piece by piece.
 * Layouts under the present crossings of ``nb_trk_table``,
   ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
-  ``nb_trk_errors``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
-  ``nb_maint``, ``nb_io_port``, ``nb_ingress`` and ``nb_scrub``, and a
-  passing one of ``nb_trk_cam`` (see `Layouts under the P4 and P1
-  crossings`_).
+  ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_maint``,
+  ``nb_io_port``, ``nb_ingress`` and ``nb_scrub`` (see `Layouts under the P4
+  and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
