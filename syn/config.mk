@@ -131,15 +131,16 @@ export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 export PRE_IO_PLACEMENT_TCL = $(NB_ROOT)/syn/clock_pin.tcl
 endif
 
-# Hold repair of the parts, the I/O port, the staged data RAM and the line
-# buffers keeps 20 ps in hand. The removal checks of rst_n in nb_trk_errors
-# passed the repair after CTS and global routing and failed by 2.7 ps at BC
-# after detailed routing, and so did the write data of the staging macros of
-# the I/O port (2.9 ps) and of nb_ram_sp_staged (4.9 ps). The line buffers
-# keep the same margin for the write data of their macros.
+# Hold repair of the parts, the I/O port, the maintenance engine, the staged
+# data RAM and the line buffers keeps 20 ps in hand. The removal checks of
+# rst_n in nb_trk_errors passed the repair after CTS and global routing and
+# failed by 2.7 ps at BC after detailed routing, and so did the write data of
+# the staging macros of the I/O port (2.9 ps) and of nb_ram_sp_staged
+# (4.9 ps), and trk_arb_mshr_free into the flops of nb_maint (0.3 ps). The
+# line buffers keep the same margin for the write data of their macros.
 NB_PARTS = nb_trk_errors nb_trk_alloc nb_trk_req_store nb_tag_lookup nb_part nb_decide \
            nb_trk_cam nb_trk_table nb_snoop_engine nb_trk_complete
-ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port nb_ram_sp_staged nb_line_buf),)
+ifneq ($(filter $(NB_TOP),$(NB_PARTS) nb_io_port nb_maint nb_ram_sp_staged nb_line_buf),)
 export HOLD_SLACK_MARGIN = 20
 endif
 
