@@ -2748,6 +2748,18 @@ is the peak memory of the detailed-routing step in its log.
      - 7.9
      - 1 min (3)
      - 1.1 GB
+   * - ``nb_maint``, first try (fails hold)
+     - ``1e0357a``
+     - 8,140 of 8,140
+     - 0
+     - 162.2 / 0.0
+     - 374.0 / 0.0
+     - 7.4
+     - -0.3
+     - 7,307
+     - 965.9
+     - 10 min (3)
+     - 3.1 GB
 
 .. code-block:: text
 
@@ -2755,6 +2767,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 16 min
    nb_trk_cam     PASS  nets 17715/17715 routed, DRC 0, WC setup 17.9/0.0, hold WC 122.8 BC 46.3, BC setup 247.9 ps, cells 14015, area 1704.1 um2, 15 min
    nb_trk_errors  PASS  nets 151/151 routed, DRC 0, WC setup 192.3/0.0, hold WC 59.7 BC 22.3, BC setup 273.0 ps, cells 147, area 7.9 um2, 1 min
+   nb_maint       FAIL  nets 8140/8140 routed, DRC 0, WC setup 162.2/0.0, hold WC 7.4 BC -0.3, BC setup 374.0 ps, cells 7307, area 965.9 um2, 10 min  missed: hold at BC
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2787,6 +2800,15 @@ two flops (design review row E1). It meets every criterion on its die at 2%.
 Its worst setup path runs from those flops to ``trk_reg_err_valid``, which
 crosses at 400 ps, with 192.3 ps to spare, and its worst hold slack at BC,
 22.3 ps, is on the same outputs.
+
+The first try of ``nb_maint`` misses hold at BC by 0.3 ps on one endpoint,
+from the input ``trk_arb_mshr_free`` to the flops of ``mshr_mine_q``. The
+repair after CTS put in 68 hold buffers and global routing found no hold
+violation, so detailed routing took the last picoseconds, as it did in
+``nb_trk_errors`` and the I/O port. Its setup slack at WC fell from 861.9 to
+162.2 ps, because ``maint_pipe_flush_active`` now leaves at 600 ps (from
+``job_q``). The second try keeps the 20 ps hold margin of the parts in its
+repair (``syn/config.mk``) and changes nothing else.
 
 The first layouts under these crossings had ``alloc_valid`` cross at
 1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
