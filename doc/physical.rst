@@ -2760,6 +2760,18 @@ is the peak memory of the detailed-routing step in its log.
      - 965.9
      - 10 min (3)
      - 3.1 GB
+   * - ``nb_scrub``
+     - ``1e0357a``
+     - 424 of 424
+     - 0
+     - 959.2 / 0.0
+     - 1,166.0 / 0.0
+     - 14.3
+     - 4.8
+     - 385
+     - 44.6
+     - 2 min (3)
+     - 1.5 GB
 
 .. code-block:: text
 
@@ -2768,6 +2780,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_trk_cam     PASS  nets 17715/17715 routed, DRC 0, WC setup 17.9/0.0, hold WC 122.8 BC 46.3, BC setup 247.9 ps, cells 14015, area 1704.1 um2, 15 min
    nb_trk_errors  PASS  nets 151/151 routed, DRC 0, WC setup 192.3/0.0, hold WC 59.7 BC 22.3, BC setup 273.0 ps, cells 147, area 7.9 um2, 1 min
    nb_maint       FAIL  nets 8140/8140 routed, DRC 0, WC setup 162.2/0.0, hold WC 7.4 BC -0.3, BC setup 374.0 ps, cells 7307, area 965.9 um2, 10 min  missed: hold at BC
+   nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 959.2/0.0, hold WC 14.3 BC 4.8, BC setup 1166.0 ps, cells 385, area 44.6 um2, 2 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2809,6 +2822,11 @@ violation, so detailed routing took the last picoseconds, as it did in
 162.2 ps, because ``maint_pipe_flush_active`` now leaves at 600 ps (from
 ``job_q``). The second try keeps the 20 ps hold margin of the parts in its
 repair (``syn/config.mk``) and changes nothing else.
+
+``nb_scrub`` meets every criterion with the same cells, area and hold
+figures as its layout under the 900 ps model. Its setup slack at WC fell by
+700 ps, from 1,659.2 to 959.2 ps, because the P1 outcome now reaches it at
+1,600 ps.
 
 The first layouts under these crossings had ``alloc_valid`` cross at
 1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
