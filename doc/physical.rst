@@ -2681,8 +2681,9 @@ clock. Because each slack counts the 60 ps setup uncertainty, the sum counts
 it twice.
 
 The present crossings are those of ``25b9d08``. The layouts below ran on
-that tree or on the tree of ``1e0357a``, which has the same constraints and
-adds only the setup margin of the CAM to ``syn/config.mk``. The router peak
+that tree or on the trees of ``1e0357a`` and ``bee39c0``, which have the same
+constraints and add only the setup margin of the CAM and then the hold margin
+of ``nb_maint`` to ``syn/config.mk``. The router peak
 is the peak memory of the detailed-routing step in its log.
 
 .. list-table:: Layouts under the present crossings, ``make pnr`` step of each unit at 3.0 ns (slack in ps)
@@ -2772,6 +2773,18 @@ is the peak memory of the detailed-routing step in its log.
      - 44.6
      - 2 min (3)
      - 1.5 GB
+   * - ``nb_maint``, second try
+     - ``bee39c0``
+     - 8,797 of 8,797
+     - 0
+     - 161.8 / 0.0
+     - 374.5 / 0.0
+     - 44.9
+     - 17.7
+     - 7,964
+     - 1,013.8
+     - 25 min (3)
+     - 3.1 GB
 
 .. code-block:: text
 
@@ -2781,6 +2794,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_trk_errors  PASS  nets 151/151 routed, DRC 0, WC setup 192.3/0.0, hold WC 59.7 BC 22.3, BC setup 273.0 ps, cells 147, area 7.9 um2, 1 min
    nb_maint       FAIL  nets 8140/8140 routed, DRC 0, WC setup 162.2/0.0, hold WC 7.4 BC -0.3, BC setup 374.0 ps, cells 7307, area 965.9 um2, 10 min  missed: hold at BC
    nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 959.2/0.0, hold WC 14.3 BC 4.8, BC setup 1166.0 ps, cells 385, area 44.6 um2, 2 min
+   nb_maint       PASS  nets 8797/8797 routed, DRC 0, WC setup 161.8/0.0, hold WC 44.9 BC 17.7, BC setup 374.5 ps, cells 7964, area 1013.8 um2, 25 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2821,7 +2835,11 @@ violation, so detailed routing took the last picoseconds, as it did in
 ``nb_trk_errors`` and the I/O port. Its setup slack at WC fell from 861.9 to
 162.2 ps, because ``maint_pipe_flush_active`` now leaves at 600 ps (from
 ``job_q``). The second try keeps the 20 ps hold margin of the parts in its
-repair (``syn/config.mk``) and changes nothing else.
+repair (``syn/config.mk``) and changes nothing else. It meets every
+criterion. The repair after CTS put in 725 hold buffers, which add 657 cells
+and 48 um2, and the worst hold slack at BC is 17.7 ps, between two flops of
+the range cursor (``cmd_q`` to ``cursor_q``). Setup at WC is unchanged on the
+same path (161.8 ps).
 
 ``nb_scrub`` meets every criterion with the same cells, area and hold
 figures as its layout under the 900 ps model. Its setup slack at WC fell by
@@ -3177,8 +3195,7 @@ Not run
   only piece by piece.
 * Layouts under the present crossings of ``nb_trk_table``,
   ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
-  ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_maint``,
-  ``nb_io_port``, ``nb_ingress`` and ``nb_scrub`` (see `Layouts under the P4
-  and P1 crossings`_).
+  ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_io_port`` and
+  ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
