@@ -2785,6 +2785,18 @@ is the peak memory of the detailed-routing step in its log.
      - 1,013.8
      - 25 min (3)
      - 3.1 GB
+   * - ``nb_part``
+     - ``bee39c0``
+     - 14,657 of 14,657
+     - 0
+     - 52.3 / 0.0
+     - 223.4 / 0.0
+     - 58.7
+     - 20.9
+     - 12,768
+     - 1,413.0
+     - 22 min (3)
+     - 4.4 GB
 
 .. code-block:: text
 
@@ -2795,6 +2807,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_maint       FAIL  nets 8140/8140 routed, DRC 0, WC setup 162.2/0.0, hold WC 7.4 BC -0.3, BC setup 374.0 ps, cells 7307, area 965.9 um2, 10 min  missed: hold at BC
    nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 959.2/0.0, hold WC 14.3 BC 4.8, BC setup 1166.0 ps, cells 385, area 44.6 um2, 2 min
    nb_maint       PASS  nets 8797/8797 routed, DRC 0, WC setup 161.8/0.0, hold WC 44.9 BC 17.7, BC setup 374.5 ps, cells 7964, area 1013.8 um2, 25 min
+   nb_part        PASS  nets 14657/14657 routed, DRC 0, WC setup 52.3/0.0, hold WC 58.7 BC 20.9, BC setup 223.4 ps, cells 12768, area 1413.0 um2, 22 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2840,6 +2853,11 @@ criterion. The repair after CTS put in 725 hold buffers, which add 657 cells
 and 48 um2, and the worst hold slack at BC is 17.7 ps, between two flops of
 the range cursor (``cmd_q`` to ``cursor_q``). Setup at WC is unchanged on the
 same path (161.8 ps).
+
+``nb_part`` meets every criterion. Its worst setup path runs from
+``p4_llc_new`` (1,900 ps) to ``shadow_event_q`` with 52.3 ps, against
+32.3 ps in its layout under the earlier crossings, and global routing had
+left 29.1 ps over the whole part.
 
 ``nb_scrub`` meets every criterion with the same cells, area and hold
 figures as its layout under the 900 ps model. Its setup slack at WC fell by
@@ -3194,7 +3212,7 @@ Not run
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
 * Layouts under the present crossings of ``nb_trk_table``,
-  ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_part``, ``nb_trk_complete``,
+  ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_trk_complete``,
   ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_io_port`` and
   ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
