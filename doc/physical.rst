@@ -2797,6 +2797,18 @@ is the peak memory of the detailed-routing step in its log.
      - 1,413.0
      - 22 min (3)
      - 4.4 GB
+   * - ``nb_trk_alloc``
+     - ``bee39c0``
+     - 2,666 of 2,666
+     - 0
+     - 113.2 / 0.0
+     - 241.2 / 0.0
+     - 40.2
+     - 17.5
+     - 2,165
+     - 207.9
+     - 8 min (3)
+     - 2.1 GB
 
 .. code-block:: text
 
@@ -2808,6 +2820,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 959.2/0.0, hold WC 14.3 BC 4.8, BC setup 1166.0 ps, cells 385, area 44.6 um2, 2 min
    nb_maint       PASS  nets 8797/8797 routed, DRC 0, WC setup 161.8/0.0, hold WC 44.9 BC 17.7, BC setup 374.5 ps, cells 7964, area 1013.8 um2, 25 min
    nb_part        PASS  nets 14657/14657 routed, DRC 0, WC setup 52.3/0.0, hold WC 58.7 BC 20.9, BC setup 223.4 ps, cells 12768, area 1413.0 um2, 22 min
+   nb_trk_alloc   PASS  nets 2666/2666 routed, DRC 0, WC setup 113.2/0.0, hold WC 40.2 BC 17.5, BC setup 241.2 ps, cells 2165, area 207.9 um2, 8 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2858,6 +2871,11 @@ same path (161.8 ps).
 ``p4_llc_new`` (1,900 ps) to ``shadow_event_q`` with 52.3 ps, against
 32.3 ps in its layout under the earlier crossings, and global routing had
 left 29.1 ps over the whole part.
+
+``nb_trk_alloc`` meets every criterion. Its worst setup path now runs from
+the MSHR free count to its output ``mshr_free_cnt`` (400 ps) with 113.2 ps,
+and ``mshr_take`` (2,300 ps) into that count follows at 137.1 ps. The worst
+hold slack at BC, 17.5 ps, is the removal check of ``rst_n``.
 
 ``nb_scrub`` meets every criterion with the same cells, area and hold
 figures as its layout under the 900 ps model. Its setup slack at WC fell by
@@ -2944,9 +2962,14 @@ overall. That is the crossing the present constraints give.
 
 The layout of ``nb_trk_table`` (8 MSHRs and 8 WBBs, tree of ``b5e372f``)
 was stopped in its first detailed routing pass, at 60% with 2,799
-violations and a router of 6.9 GB, and has no result. The other units whose
-constraints changed have no layout under the present crossings yet, so their
-rows above are of the earlier crossing times.
+violations and a router of 6.9 GB, and has no result. ``nb_trk_complete``,
+whose router took 12.7 GB, did not start, because the machine had 14.5 GB
+available against the 16 GB it needs. ``nb_regs`` was started instead on
+the tree of ``bee39c0`` and has no result yet. The other units whose
+constraints changed (``nb_trk_table``, ``nb_snoop_engine``,
+``nb_trk_complete``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
+``nb_io_port`` and ``nb_ingress``) have no layout under the present
+crossings, so their rows above are of the earlier crossing times.
 
 Gate-level check
 ----------------
@@ -3212,7 +3235,7 @@ Not run
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
 * Layouts under the present crossings of ``nb_trk_table``,
-  ``nb_snoop_engine``, ``nb_trk_alloc``, ``nb_trk_complete``,
+  ``nb_snoop_engine``, ``nb_trk_complete``,
   ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_io_port`` and
   ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
