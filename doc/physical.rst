@@ -1854,7 +1854,7 @@ out, and its share is what is left.
        ``displace`` and ``succ_ins``
      - 400, 2,300, 2,550
      - CAM 488 from ``line``, 441 from ``p4_line`` (1,450), 276 from
-       ``p4_valid`` (1,850), table at most 257 from any of these inputs
+       ``p4_valid`` (1,800), table at most 257 from any of these inputs
    * - table ``retire_ok`` to the retirement picks to ``release_now`` and
        ``unblock``
      - 1,000, 2,300 and 2,550
@@ -2004,28 +2004,28 @@ receiver's time after it.
      - 1,622
      - 0
      - 1,964
-     - 1,850
+     - 1,800
      - 343
    * - ``alloc_valid``
      - table ``p4_alloc`` (decoded)
      - 1,622
      - 294
      - 2,238
-     - 1,850, 2,150
+     - 1,800, 2,150
      - 322
    * - ``alloc_valid``
      - table ``succ_p4`` and the other chain inputs
      - 1,622
      - 390
      - 2,683
-     - 1,850, 2,550
+     - 1,800, 2,550
      - 690
    * - ``alloc_valid``
      - snoop engine ``trk_snp_load_valid``
      - 1,622
      - 0
      - 2,271
-     - 1,850
+     - 1,800, 1,850
      - 649
    * - ``upd_valid``
      - table ``upd`` (decoded)
@@ -2139,6 +2139,11 @@ receiver's time after it.
      - 2,858
      - 2,550, 2,700
      - -116
+
+``alloc_valid`` crossed at 1,850 ps in the first layouts under these
+crossings and now leaves ``nb_decide`` at 1,800 ps, for the CAM (see
+`Layouts under the P4 and P1 crossings`_). The snoop engine and ``nb_maint``
+still take it at 1,850 ps, which leaves those two pairs 50 ps for wires.
 
 The audit found two more faults of the old crossings. The CAM's P1 inputs
 come from the stage register ``p1_op_q`` but were taken at 900 ps, and the
@@ -2354,7 +2359,7 @@ Results
      - 12,583
      - 1,116.1
      - 72 min (2)
-   * - ``nb_decide``, P4 crossings
+   * - ``nb_decide``, P4 crossings, ``alloc_valid`` at 1,850 ps
      - 14,342 of 14,342
      - 0
      - 21.8 / 0.0
@@ -2364,7 +2369,7 @@ Results
      - 12,664
      - 1,123.8
      - 31 min (3)
-   * - ``nb_trk_cam``, P4 crossings, first try (fails setup)
+   * - ``nb_trk_cam``, P4 crossings, ``alloc_valid`` at 1,850 ps, first try (fails setup)
      - 17,724 of 17,724
      - 0
      - -33.3 / -42.9
@@ -2374,7 +2379,7 @@ Results
      - 14,024
      - 1,707.3
      - 16 min (3)
-   * - ``nb_trk_cam``, P4 crossings, second try (fails setup)
+   * - ``nb_trk_cam``, P4 crossings, ``alloc_valid`` at 1,850 ps, second try (fails setup)
      - 17,733 of 17,733
      - 0
      - -10.5 / -21.1
@@ -2669,78 +2674,302 @@ constraints of ``nb_decide``, ``nb_trk_cam``, ``nb_trk_table``,
 out again from an empty folder with the step that ``make pnr`` runs for its
 line (``make -C syn unit UNIT=<unit> UNIT_STAGE=finish`` with
 ``NUM_CORES=3``), one at a time, and judged with ``syn/summary.py
---release``. ``nb_decide`` was laid out on the tree of ``f8e2f96``, whose
-constraints for it are those of ``b5e372f``. The joined slack of a crossing from two layouts
-is the driver's slack at its output plus the receiver's slack at its input,
-both read by hand from the routed layouts with extracted parasitics and the
-propagated clock. Because each slack counts the 60 ps setup uncertainty,
-the sum counts it twice.
+--release``. The joined slack of a crossing from two layouts is the driver's
+slack at its output plus the receiver's slack at its input, both read by
+hand from the routed layouts with extracted parasitics and the propagated
+clock. Because each slack counts the 60 ps setup uncertainty, the sum counts
+it twice.
 
-``nb_decide`` meets every criterion:
+The present crossings are those of ``25b9d08``. The layouts below ran on
+that tree or on the trees of ``1e0357a`` and ``bee39c0``, which have the same
+constraints and add only the setup margin of the CAM and then the hold margin
+of ``nb_maint`` to ``syn/config.mk``. The router peak
+is the peak memory of the detailed-routing step in its log.
+
+.. list-table:: Layouts under the present crossings, ``make pnr`` step of each unit at 3.0 ns (slack in ps)
+   :header-rows: 1
+
+   * - Unit
+     - Tree
+     - Routed nets
+     - DRC
+     - WC setup
+     - BC setup
+     - WC hold
+     - BC hold
+     - Cells
+     - Cell area (um2)
+     - Flow time
+     - Router peak
+   * - ``nb_trk_cam``, first try (fails setup)
+     - ``25b9d08``
+     - 17,715 of 17,715
+     - 0
+     - -3.1 / -3.1
+     - 244.5 / 0.0
+     - 122.1
+     - 46.1
+     - 14,015
+     - 1,703.6
+     - 16 min (3)
+     - 2.9 GB
+   * - ``nb_decide``
+     - ``25b9d08``
+     - 14,342 of 14,342
+     - 0
+     - 21.8 / 0.0
+     - 279.5 / 0.0
+     - 64.1
+     - 17.4
+     - 12,664
+     - 1,123.8
+     - 16 min (3)
+     - 2.8 GB
+   * - ``nb_trk_cam``, second try
+     - ``1e0357a``
+     - 17,715 of 17,715
+     - 0
+     - 17.9 / 0.0
+     - 247.9 / 0.0
+     - 122.8
+     - 46.3
+     - 14,015
+     - 1,704.1
+     - 15 min (3)
+     - 2.9 GB
+   * - ``nb_trk_errors``
+     - ``1e0357a``
+     - 151 of 151
+     - 0
+     - 192.3 / 0.0
+     - 273.0 / 0.0
+     - 59.7
+     - 22.3
+     - 147
+     - 7.9
+     - 1 min (3)
+     - 1.1 GB
+   * - ``nb_maint``, first try (fails hold)
+     - ``1e0357a``
+     - 8,140 of 8,140
+     - 0
+     - 162.2 / 0.0
+     - 374.0 / 0.0
+     - 7.4
+     - -0.3
+     - 7,307
+     - 965.9
+     - 10 min (3)
+     - 3.1 GB
+   * - ``nb_scrub``
+     - ``1e0357a``
+     - 424 of 424
+     - 0
+     - 959.2 / 0.0
+     - 1,166.0 / 0.0
+     - 14.3
+     - 4.8
+     - 385
+     - 44.6
+     - 2 min (3)
+     - 1.5 GB
+   * - ``nb_maint``, second try
+     - ``bee39c0``
+     - 8,797 of 8,797
+     - 0
+     - 161.8 / 0.0
+     - 374.5 / 0.0
+     - 44.9
+     - 17.7
+     - 7,964
+     - 1,013.8
+     - 25 min (3)
+     - 3.1 GB
+   * - ``nb_part``
+     - ``bee39c0``
+     - 14,657 of 14,657
+     - 0
+     - 52.3 / 0.0
+     - 223.4 / 0.0
+     - 58.7
+     - 20.9
+     - 12,768
+     - 1,413.0
+     - 22 min (3)
+     - 4.4 GB
+   * - ``nb_trk_alloc``
+     - ``bee39c0``
+     - 2,666 of 2,666
+     - 0
+     - 113.2 / 0.0
+     - 241.2 / 0.0
+     - 40.2
+     - 17.5
+     - 2,165
+     - 207.9
+     - 8 min (3)
+     - 2.1 GB
+
+.. code-block:: text
+
+   nb_trk_cam     FAIL  nets 17715/17715 routed, DRC 0, WC setup -3.1/-3.1, hold WC 122.1 BC 46.1, BC setup 244.5 ps, cells 14015, area 1703.6 um2, 16 min  missed: setup at WC
+   nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 16 min
+   nb_trk_cam     PASS  nets 17715/17715 routed, DRC 0, WC setup 17.9/0.0, hold WC 122.8 BC 46.3, BC setup 247.9 ps, cells 14015, area 1704.1 um2, 15 min
+   nb_trk_errors  PASS  nets 151/151 routed, DRC 0, WC setup 192.3/0.0, hold WC 59.7 BC 22.3, BC setup 273.0 ps, cells 147, area 7.9 um2, 1 min
+   nb_maint       FAIL  nets 8140/8140 routed, DRC 0, WC setup 162.2/0.0, hold WC 7.4 BC -0.3, BC setup 374.0 ps, cells 7307, area 965.9 um2, 10 min  missed: hold at BC
+   nb_scrub       PASS  nets 424/424 routed, DRC 0, WC setup 959.2/0.0, hold WC 14.3 BC 4.8, BC setup 1166.0 ps, cells 385, area 44.6 um2, 2 min
+   nb_maint       PASS  nets 8797/8797 routed, DRC 0, WC setup 161.8/0.0, hold WC 44.9 BC 17.7, BC setup 374.5 ps, cells 7964, area 1013.8 um2, 25 min
+   nb_part        PASS  nets 14657/14657 routed, DRC 0, WC setup 52.3/0.0, hold WC 58.7 BC 20.9, BC setup 223.4 ps, cells 12768, area 1413.0 um2, 22 min
+   nb_trk_alloc   PASS  nets 2666/2666 routed, DRC 0, WC setup 113.2/0.0, hold WC 40.2 BC 17.5, BC setup 241.2 ps, cells 2165, area 207.9 um2, 8 min
+
+The first try of ``nb_trk_cam`` under the present crossings misses setup at
+WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
+routing left that path +2.7 ps, and detailed routing took about 6 ps of it,
+as it took 10.6 ps from the +0.1 ps that the second try at 1,850 ps had after
+global routing. Of the 493 ps from ``p4_valid`` to the pin, about 220 ps are
+the input and the buffer tree that carries it to the compares of all 80
+trackers. The other ports of the CAM keep at least 30.5 ps (``line`` to
+``p1_hit``), and ``fwd_ok`` to ``p1_fwd`` keeps 42.7 ps. The flow repairs
+setup only up to global routing, so the second try keeps 25 ps in hand in
+that repair (``SETUP_SLACK_MARGIN`` in ``syn/config.mk``) and changes
+nothing else.
+
+The second try of ``nb_trk_cam`` meets every criterion. After global routing
+every path kept at least 25.3 ps, and the routed layout keeps 17.9 ps on
+``p4_valid`` to ``p4_match``. The repair sized up the buffers of ``p4_valid``
+and added no cell (14,015 cells, 0.5 um2 more than the first try). The P1
+compare keeps 34.9 ps (``line`` to ``p1_tail``) and ``fwd_ok`` to ``p1_fwd``
+47.3 ps.
+
+``nb_decide`` meets every criterion. Its layout gives the same figures as
+its layout with ``alloc_valid`` at 1,850 ps below, and the worst slack at
+each of its ports equals that layout's timed again by hand at 1,800 ps.
+``alloc_valid`` leaves at 1,352 ps and keeps 388.3 ps, so the earlier
+crossing cost the flow nothing there. The worst path is still ``look`` to
+``upd_plan`` (21.8 ps), which global routing had left with 4.1 ps.
+
+``nb_trk_errors`` now has one report line for each of its two sources and
+two flops (design review row E1). It meets every criterion on its die at 2%.
+Its worst setup path runs from those flops to ``trk_reg_err_valid``, which
+crosses at 400 ps, with 192.3 ps to spare, and its worst hold slack at BC,
+22.3 ps, is on the same outputs.
+
+The first try of ``nb_maint`` misses hold at BC by 0.3 ps on one endpoint,
+from the input ``trk_arb_mshr_free`` to the flops of ``mshr_mine_q``. The
+repair after CTS put in 68 hold buffers and global routing found no hold
+violation, so detailed routing took the last picoseconds, as it did in
+``nb_trk_errors`` and the I/O port. Its setup slack at WC fell from 861.9 to
+162.2 ps, because ``maint_pipe_flush_active`` now leaves at 600 ps (from
+``job_q``). The second try keeps the 20 ps hold margin of the parts in its
+repair (``syn/config.mk``) and changes nothing else. It meets every
+criterion. The repair after CTS put in 725 hold buffers, which add 657 cells
+and 48 um2, and the worst hold slack at BC is 17.7 ps, between two flops of
+the range cursor (``cmd_q`` to ``cursor_q``). Setup at WC is unchanged on the
+same path (161.8 ps).
+
+``nb_part`` meets every criterion. Its worst setup path runs from
+``p4_llc_new`` (1,900 ps) to ``shadow_event_q`` with 52.3 ps, against
+32.3 ps in its layout under the earlier crossings, and global routing had
+left 29.1 ps over the whole part.
+
+``nb_trk_alloc`` meets every criterion. Its worst setup path now runs from
+the MSHR free count to its output ``mshr_free_cnt`` (400 ps) with 113.2 ps,
+and ``mshr_take`` (2,300 ps) into that count follows at 137.1 ps. The worst
+hold slack at BC, 17.5 ps, is the removal check of ``rst_n``.
+
+``nb_scrub`` meets every criterion with the same cells, area and hold
+figures as its layout under the 900 ps model. Its setup slack at WC fell by
+700 ps, from 1,659.2 to 959.2 ps, because the P1 outcome now reaches it at
+1,600 ps.
+
+The first layouts under these crossings had ``alloc_valid`` cross at
+1,850 ps. ``nb_decide`` was laid out under them on the tree of ``f8e2f96``,
+whose constraints for it are those of ``b5e372f``, and met every criterion:
 
 .. code-block:: text
 
    nb_decide      PASS  nets 14342/14342 routed, DRC 0, WC setup 21.8/0.0, hold WC 64.1 BC 17.4, BC setup 279.5 ps, cells 12664, area 1123.8 um2, 31 min
 
-Its worst path now runs from ``look`` (850 ps) to ``upd_plan`` (1,950 ps),
-which the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec``
-and ``alloc_plan`` (1,450 ps) follow at 36.1 and 48.4 ps. ``alloc_valid``
-keeps 438.3 ps in the layout, against 168.5 ps before placement, and
-``bank_req`` keeps 99.4 ps. The router peaked at 2.7 GB.
+Its worst path ran from ``look`` (850 ps) to ``upd_plan`` (1,950 ps), which
+the synthesized part met with 162.9 ps, and ``look`` to ``alloc_rec`` and
+``alloc_plan`` (1,450 ps) followed at 36.1 and 48.4 ps. ``alloc_valid``
+kept 438.3 ps in the layout, against 168.5 ps before placement, and
+``bank_req`` kept 99.4 ps. The router peaked at 2.7 GB.
 
-The first layout of ``nb_trk_cam`` under these crossings routed every one of
+The first layout of ``nb_trk_cam`` under those crossings routed every one of
 its 17,724 nets with no DRC in 16 minutes, but missed setup at WC by 33.3 ps
 (TNS -42.9 ps) from ``fwd_ok`` (then 1,000 ps) to ``p1_fwd`` (1,450 ps), and
-by 4.2 ps from ``p4_valid`` (1,850 ps) to ``p4_match`` (then 2,300 ps). Hold
-was +121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
+by 4.2 ps from ``p4_valid`` to ``p4_match`` (then 2,300 ps). Hold was
++121.7 ps at WC and +45.9 ps at BC, setup at BC +183.5 ps, with 14,024
 cells. The table delivers ``fwd_ok`` by about 650 ps before placement, so
 ``fwd_ok`` now crosses at 900 ps on both sides. ``p4_match`` now crosses at
 2,350 ps, which takes the 50 ps from the glue's share of a path that misses
-anyway. The second try and every later layout in this section run on the
-tree of ``b5e372f``.
-
-The second try of ``nb_trk_cam`` passes everything but setup at WC, which it
-misses by 10.5 ps (TNS -21.1 ps, five endpoints), all from ``p4_valid`` to
-``p4_match``:
+anyway. The second try ran on the tree of ``b5e372f`` and passed everything
+but setup at WC, which it missed by 10.5 ps (TNS -21.1 ps, five endpoints),
+all from ``p4_valid`` to ``p4_match``:
 
 .. code-block:: text
 
    nb_trk_cam     FAIL  nets 17733/17733 routed, DRC 0, WC setup -10.5/-21.1, hold WC 119.1 BC 44.0, BC setup 208.0 ps, cells 14033, area 1704.9 um2, 18 min  missed: setup at WC
 
-``fwd_ok`` to ``p1_fwd`` now keeps 18.3 ps, and the P1 compare 9.6 ps. That
-is the best figure of two tries, and the part is listed as a miss. The path
-to change is in the RTL: ``alloc_valid`` of ``nb_decide`` qualifies every
-one of the 80 compares of the CAM's P4 match, so the CAM's share starts at
-the latest of the plan's outputs and fans out across the die. In the routed
-``nb_decide``, ``alloc_valid`` has 438.3 ps to spare at 1,850 ps, so the
-joined slack of that crossing from the two layouts is +427.8 ps and the
-miss is one of sharing, not of the path. We timed both routed layouts again
-by hand with ``alloc_valid`` at 1,800 ps: the CAM then keeps +39.5 ps on
-``p4_valid`` and +9.6 ps overall, and ``nb_decide`` keeps +388.3 ps on
-``alloc_valid`` and +21.8 ps overall. The constraints are left at 1,850 ps,
-because a changed crossing needs layouts of both parts again.
+``alloc_valid`` of ``nb_decide`` qualifies every one of the 80 compares of
+the CAM's P4 match, so the CAM's share starts at the latest of the plan's
+outputs and fans out across the die. In the routed ``nb_decide``
+``alloc_valid`` had 438.3 ps to spare at 1,850 ps, so the miss was one of
+sharing, not of the path. Timed again by hand with ``alloc_valid`` at
+1,800 ps, the two routed layouts gave the CAM +39.5 ps on ``p4_valid`` and
++9.6 ps overall, and ``nb_decide`` +388.3 ps on ``alloc_valid`` and +21.8 ps
+overall. That is the crossing the present constraints give.
 
 .. list-table:: Joined slack of the P4 crossings from the routed layouts (ps, WC)
    :header-rows: 1
 
    * - Crossing
+     - Layouts
      - Driver slack at its output
      - Receiver slack at its input
      - Joined slack
    * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - present crossings, CAM second try
+     - 36.1
+     - 176.7
+     - 212.8
+   * - ``alloc_valid`` to CAM ``p4_valid`` (1,800)
+     - present crossings, CAM second try
+     - 388.3
+     - 17.9
+     - 406.2
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - present crossings, CAM first try
+     - 36.1
+     - 183.8
+     - 219.9
+   * - ``alloc_valid`` to CAM ``p4_valid`` (1,800)
+     - present crossings, CAM first try
+     - 388.3
+     - -3.1
+     - 385.2
+   * - ``alloc_rec`` to CAM ``p4_line`` (1,450)
+     - ``alloc_valid`` at 1,850, CAM second try
      - 36.1
      - 199.8
      - 235.9
    * - ``alloc_valid`` to CAM ``p4_valid`` (1,850)
+     - ``alloc_valid`` at 1,850, CAM second try
      - 438.3
      - -10.5
      - 427.8
 
 The layout of ``nb_trk_table`` (8 MSHRs and 8 WBBs, tree of ``b5e372f``)
 was stopped in its first detailed routing pass, at 60% with 2,799
-violations and a router of 6.9 GB, and has no result. The other units whose
-constraints changed have no layout under them yet, so their rows above are
-of the earlier crossing times.
+violations and a router of 6.9 GB, and has no result. ``nb_trk_complete``,
+whose router took 12.7 GB, did not start, because the machine had 14.5 GB
+available against the 16 GB it needs. ``nb_regs`` was started instead on
+the tree of ``bee39c0`` and has no result yet. The other units whose
+constraints changed (``nb_trk_table``, ``nb_snoop_engine``,
+``nb_trk_complete``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
+``nb_io_port`` and ``nb_ingress``) have no layout under the present
+crossings, so their rows above are of the earlier crossing times.
 
 Gate-level check
 ----------------
@@ -3005,7 +3234,9 @@ Not run
 * ``make synth`` on the tree with the P4 and P1 crossings. The two P4 paths
   that miss (see `Ports that leave a unit without a register`_) were timed
   only piece by piece.
-* Layouts under the P4 and P1 crossings of ``nb_trk_errors``, ``nb_regs``
-  and ``nb_io_port``, whose RTL was being changed at the time.
+* Layouts under the present crossings of ``nb_trk_table``,
+  ``nb_snoop_engine``, ``nb_trk_complete``,
+  ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_io_port`` and
+  ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
