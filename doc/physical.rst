@@ -398,6 +398,17 @@ repair. It has 771,928 cells, 91,550 flops and 736 macros, and took
 38.5 minutes (``NUM_CORES=3``) beside a CI run, a layout and a gate-level
 build.
 
+The eleventh run is on the final RTL (the ``rtl/`` of ``43eca02``,
+synthesized at ``a17f367``), with one error line per source in the tracker
+file and the memory port and the beat order of I/O bursts. No setup
+endpoint fails at WC. The worst path is the same port path, with 319.3 ps,
+and the worst register path again runs from the partition unit's shadow
+event register to the successor flags of the tracker table (466.7 ps). Hold
+before CTS is +0.6 ps at WC and -22.0 ps at BC, with 74,972 endpoints short
+at BC. It has 772,537 cells (175,323 in the tracker file), 91,555 flops and
+736 macros, and took 63.9 minutes beside the 256 KiB run, layouts and a
+seed sweep.
+
 The unit table below is from the sixth run, with the fourth beside it.
 
 ================  =========  ========  ======  ===========
@@ -504,6 +515,14 @@ netlist they used. The earlier runs, before the tag, are kept at the end.
      - 0
      - -0.6
      - -26.2
+   * - the final RTL (``rtl/`` of ``43eca02``), synthesized at ``a17f367``
+     - 574,096
+     - 74,877
+     - 168
+     - 306.0
+     - 0
+     - 0.6
+     - -23.1
 
 No setup endpoint fails in any run. In the run of ``ecef5ba`` the worst path
 is the port path from ``l2_slice_snprsp_msg`` to ``slice_l2_snprsp_ready``
@@ -525,7 +544,14 @@ port path (279.4 ps), and its worst register path runs from the P1 CAM line
 to the successor flags of the tracker table (445.2 ps, against 334.2 ps on
 the RTL of ``b265dbf``). Hold before clock-tree synthesis is -0.6 ps at WC and
 -26.2 ps at BC, with 10,205 endpoints short at BC, left to the layout's hold
-repair. The text below is about the first two runs. The worst register paths run from
+repair. The run of ``rtl/`` of ``43eca02`` (the final RTL, with the error
+lines per source and the beat order of I/O bursts) took 59 minutes beside the
+full-size run. Its worst path is the same port path (306.0 ps), and its
+worst register path runs from the P1 CAM line to the I/O write side's count
+of open line operations (``u_io.u_wr/entry_ops_q``, 480.0 ps), which the
+beat order added. Hold before clock-tree synthesis is +0.6 ps at WC and
+-23.1 ps at BC, with 10,460 endpoints short at BC. The text below is about
+the first two runs. The worst register paths run from
 the occupancy event of ``nb_part`` in P4 (``u_tag_pipe/u_part/event_q``) to
 the successor flags of the tracker table (``u_trk/u_table/succ`` and
 ``succ_valid``). Along the way they pass the partition-limit choice, the
