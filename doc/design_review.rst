@@ -716,3 +716,19 @@ reason for the fix, because they changed the state of tests in the table.
        check for the first time and failed it with no holder looked at,
        because no L2 model sends in it, so its line in ``top_tests.txt`` now
        carries ``+sf_inclusion_empty``.
+   * - ``a_read_write_row`` of ``nb_ram_1r1w_chk`` fired at the first clock
+       edge, with reset asserted, on 12 of 1,000 Verilator seeds of any test
+       (55 and 117 among them), always in a poison RAM of the line buffers
+     - The RAM wrapper has no reset, and its enables come from flops that
+       simulation starts at random values and that the reset clears only at
+       the first edge when it starts low. The check now starts at the second
+       edge, as the other power-on checks do. No seed of ``make test`` or
+       the sweep is among the twelve.
+   * - ``top_io_random`` fails on seeds 23, 24 and 35 with a fill whose data
+       differs from the scoreboard's
+     - Not fixed. The scoreboard meets the line first at a core fill while a
+       partial I/O write merged with memory has reached memory but not yet
+       its B. It takes the line from memory, which already holds the write,
+       and then applies the write again at the B, over the cores' later
+       stores. A line operation may be seen before its burst's B, so the
+       slice is right. These seeds are outside ``make test`` and the sweep.
