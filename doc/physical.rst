@@ -2835,6 +2835,18 @@ is the peak memory of the detailed-routing step in its log.
      - 207.9
      - 8 min (3)
      - 2.1 GB
+   * - ``nb_regs``
+     - ``bee39c0``
+     - 14,749 of 14,749
+     - 0
+     - 81.4 / 0.0
+     - 651.8 / 0.0
+     - 32.5
+     - 8.1
+     - 13,452
+     - 1,540.4
+     - 55 min (3)
+     - 4.8 GB
 
 .. code-block:: text
 
@@ -2847,6 +2859,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_maint       PASS  nets 8797/8797 routed, DRC 0, WC setup 161.8/0.0, hold WC 44.9 BC 17.7, BC setup 374.5 ps, cells 7964, area 1013.8 um2, 25 min
    nb_part        PASS  nets 14657/14657 routed, DRC 0, WC setup 52.3/0.0, hold WC 58.7 BC 20.9, BC setup 223.4 ps, cells 12768, area 1413.0 um2, 22 min
    nb_trk_alloc   PASS  nets 2666/2666 routed, DRC 0, WC setup 113.2/0.0, hold WC 40.2 BC 17.5, BC setup 241.2 ps, cells 2165, area 207.9 um2, 8 min
+   nb_regs        PASS  nets 14749/14749 routed, DRC 0, WC setup 81.4/0.0, hold WC 32.5 BC 8.1, BC setup 651.8 ps, cells 13452, area 1540.4 um2, 55 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -2990,10 +3003,11 @@ The layout of ``nb_trk_table`` (8 MSHRs and 8 WBBs, tree of ``b5e372f``)
 was stopped in its first detailed routing pass, at 60% with 2,799
 violations and a router of 6.9 GB, and has no result. ``nb_trk_complete``,
 whose router took 12.7 GB, did not start, because the machine had 14.5 GB
-available against the 16 GB it needs. ``nb_regs`` was started instead on
-the tree of ``bee39c0`` and has no result yet. The other units whose
+available against the 16 GB it needs. ``nb_regs`` was laid out instead on
+the tree of ``bee39c0`` and passes, with +81.4 ps of setup at WC against
++137.9 ps under the earlier crossings. The other units whose
 constraints changed (``nb_trk_table``, ``nb_snoop_engine``,
-``nb_trk_complete``, ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``,
+``nb_trk_complete``, ``nb_issue_arb``, ``nb_data_bank``,
 ``nb_io_port`` and ``nb_ingress``) have no layout under the present
 crossings, so their rows above are of the earlier crossing times.
 
@@ -3257,12 +3271,9 @@ Not run
   synthesis report.
 * Timing of the full-size slice after placement. The full size is only
   synthesized.
-* ``make synth`` on the tree with the P4 and P1 crossings. The two P4 paths
-  that miss (see `Ports that leave a unit without a register`_) were timed
-  only piece by piece.
 * Layouts under the present crossings of ``nb_trk_table``,
   ``nb_snoop_engine``, ``nb_trk_complete``,
-  ``nb_issue_arb``, ``nb_data_bank``, ``nb_regs``, ``nb_io_port`` and
+  ``nb_issue_arb``, ``nb_data_bank``, ``nb_io_port`` and
   ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.

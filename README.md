@@ -157,9 +157,9 @@ These criteria do not hold:
   top_hit_latency passed on its 256 KiB netlist), not of the final RTL.
 - `make pnr` does not pass. Under the present crossing times (constraints
   of `25b9d08`, flow settings of `bee39c0`) nb_decide, nb_trk_cam,
-  nb_trk_errors, nb_maint, nb_scrub, nb_part and nb_trk_alloc pass, each on
-  the final RTL. nb_trk_table, nb_snoop_engine, nb_trk_complete,
-  nb_issue_arb, nb_data_bank, nb_regs, nb_io_port and nb_ingress have no
+  nb_trk_errors, nb_maint, nb_scrub, nb_part, nb_trk_alloc and nb_regs pass,
+  each on the final RTL. nb_trk_table, nb_snoop_engine, nb_trk_complete,
+  nb_issue_arb, nb_data_bank, nb_io_port and nb_ingress have no
   layout under them. Two P4 paths do not fit one cycle when the parts'
   figures are added, and 118 port pairs between units keep the 900 ps port
   model. nb_line_buf and nb_issue_arb have no finished layout, and what is
@@ -216,7 +216,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | Cells of the 256 KiB slice, final RTL | none stated (past 40,000 cells a block may be laid out unit by unit) | 574,096 cells, 74,877 flops, 168 macros | `make -C syn synth SYNTH_SETS=256` |
 | Setup at WC before placement, full size, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +497.4 ps (the partition unit's `shadow_event_q` to the tracker table's successor flags). Hold before CTS +0.6 ps at WC and -23.0 ps at BC. 38.5 min | `make synth` |
 | Setup at WC before placement, 256 KiB, RTL of `ed4c812` | no negative slack | +279.4 ps, no failing endpoint (port path `l2_slice_snprsp_msg` to `slice_l2_snprsp_ready`), worst register path +445.2 ps (P1 CAM line to the tracker table's successor flags). Hold before CTS -0.6 ps at WC and -26.2 ps at BC. 64 min on a loaded machine | `make -C syn synth SYNTH_SETS=256` |
-| Unit and part layouts at 3.0 ns, present crossings (constraints of `25b9d08`, crossings on every unregistered port between parts) | every net routed, no DRC, no negative setup or hold at WC and BC | On the final RTL, setup at WC / hold at BC: nb_decide +21.8 / +17.4 ps, nb_trk_cam +17.9 / +46.3 ps (second try with 25 ps of setup margin in its repair; the first missed setup by 3.1 ps), nb_trk_errors +192.3 / +22.3 ps, nb_maint +161.8 / +17.7 ps (second try with 20 ps of hold margin; the first missed hold at BC by 0.3 ps), nb_scrub +959.2 / +4.8 ps, nb_part +52.3 / +20.9 ps, nb_trk_alloc +113.2 / +17.5 ps, every net routed and no DRC. Joined slack from the routed layouts: `alloc_valid` to CAM `p4_valid` +406.2 ps, `alloc_rec` to `p4_line` +212.8 ps. nb_trk_table, nb_snoop_engine, nb_trk_complete, nb_issue_arb, nb_data_bank, nb_regs, nb_io_port and nb_ingress have no layout under them | `make pnr` step for each unit (doc/physical.rst) |
+| Unit and part layouts at 3.0 ns, present crossings (constraints of `25b9d08`, crossings on every unregistered port between parts) | every net routed, no DRC, no negative setup or hold at WC and BC | On the final RTL, setup at WC / hold at BC: nb_decide +21.8 / +17.4 ps, nb_trk_cam +17.9 / +46.3 ps (second try with 25 ps of setup margin in its repair; the first missed setup by 3.1 ps), nb_trk_errors +192.3 / +22.3 ps, nb_maint +161.8 / +17.7 ps (second try with 20 ps of hold margin; the first missed hold at BC by 0.3 ps), nb_scrub +959.2 / +4.8 ps, nb_part +52.3 / +20.9 ps, nb_trk_alloc +113.2 / +17.5 ps, nb_regs +81.4 / +8.1 ps, every net routed and no DRC. Joined slack from the routed layouts: `alloc_valid` to CAM `p4_valid` +406.2 ps, `alloc_rec` to `p4_line` +212.8 ps. nb_trk_table, nb_snoop_engine, nb_trk_complete, nb_issue_arb, nb_data_bank, nb_io_port and nb_ingress have no layout under them | `make pnr` step for each unit (doc/physical.rst) |
 | Unit and part layouts at 3.0 ns, earlier constraints | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines passed. On the RTL of `ed4c812`: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps), nb_maint (+861.9 ps, +0.7 ps) and nb_regs (+137.9 ps, +7.3 ps). On earlier RTL whose files of the unit had not changed by `ed4c812` (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. nb_trk_errors, nb_regs, nb_mem_port and nb_io_port changed again in the final RTL. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, RTL of `ed4c812` | every control output known | passed on the netlist of that RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
