@@ -3148,8 +3148,22 @@ whose ``rtl/`` and ``syn/`` are those of ``c198a8c``.
        reset and read 0x30 from ``NB_LEARN_CTRL``.
      - build 1,028 s (Verilator at 5.6 GB, then the C++ compile at ``-O0``,
        two jobs); 1,041 s in all
-   * - ``make gate-slice``, commit ``d2ec3ad`` (``rtl/`` of ``ed4c812``, the
-       final RTL)
+   * - ``make gate-slice``, netlist of the final RTL (``rtl/`` of
+       ``43eca02``, synthesized at ``a17f367``)
+     - Passed. No control output unknown in any cycle, REQ ready 130 cycles
+       after reset, no error
+     - compile 67 s; 157 s in all
+   * - ``make gate-slice-test``, top_smoke seed 1, the same netlist
+     - Passed in 16,920 cycles, with no error
+     - build 5,533 s at two jobs on a machine with a load of 20 to 30
+       (a CI run, a seed sweep and layouts); run 116 s
+   * - top_hit_latency seed 1 on the same build, by hand with the script's
+       plusargs
+     - Passed, 11 cycles from REQ to the first DAT beat in each of the four
+       banks
+     - run under the same load
+   * - ``make gate-slice``, commit ``d2ec3ad`` (``rtl/`` of ``ed4c812``, an
+       earlier final RTL)
      - Passed. No control output unknown in any cycle, REQ ready 130 cycles
        after reset, no error
      - compile 124 s; 303 s in all, beside a CI run and a synthesis

@@ -219,9 +219,12 @@ figures are at `LLC_SETS=256` in Verilator.
 | Unit and part layouts at 3.0 ns, present crossings (constraints of `25b9d08`, crossings on every unregistered port between parts) | every net routed, no DRC, no negative setup or hold at WC and BC | On the final RTL, setup at WC / hold at BC: nb_decide +21.8 / +17.4 ps, nb_trk_cam +17.9 / +46.3 ps (second try with 25 ps of setup margin in its repair; the first missed setup by 3.1 ps), nb_trk_errors +192.3 / +22.3 ps, nb_maint +161.8 / +17.7 ps (second try with 20 ps of hold margin; the first missed hold at BC by 0.3 ps), nb_scrub +959.2 / +4.8 ps, nb_part +52.3 / +20.9 ps, nb_trk_alloc +113.2 / +17.5 ps, nb_regs +81.4 / +8.1 ps, every net routed and no DRC. Joined slack from the routed layouts: `alloc_valid` to CAM `p4_valid` +406.2 ps, `alloc_rec` to `p4_line` +212.8 ps. nb_trk_table, nb_snoop_engine, nb_trk_complete, nb_issue_arb, nb_data_bank, nb_io_port and nb_ingress have no layout under them | `make pnr` step for each unit (doc/physical.rst) |
 | Unit and part layouts at 3.0 ns, earlier constraints | every net routed, no DRC, no negative setup or hold at WC and BC | 22 of 24 lines passed. On the RTL of `ed4c812`: nb_trk_cam (+9.0 ps setup at WC, +49.9 ps hold at BC), nb_ram_sp_staged (+1,404.9 ps, +3.2 ps), nb_io_port (+323.5 ps, +11.0 ps), nb_maint (+861.9 ps, +0.7 ps) and nb_regs (+137.9 ps, +7.3 ps). On earlier RTL whose files of the unit had not changed by `ed4c812` (apart from two constants added to `nb_pkg.sv`): nb_scrub, nb_learn_regs, nb_data_bank, nb_learn, nb_trk_errors, nb_trk_alloc, nb_trk_req_store, nb_tag_lookup, nb_part, nb_decide, nb_snoop_engine, nb_trk_complete and nb_trk_table. On RTL that has changed since: nb_egress, nb_amo_modify, nb_ingress and nb_mem_port. nb_trk_errors, nb_regs, nb_mem_port and nb_io_port changed again in the final RTL. Their thinnest margins are +2.1 ps of setup (nb_snoop_engine) and +0.7 ps of hold at BC (nb_maint). nb_line_buf and nb_issue_arb have no finished layout | `make pnr` (one unit at a time) |
 | Routed netlist from X against its RTL | every output known after reset and equal to the RTL | nb_learn_regs, seeds 1 to 3, no unknown output and no mismatch in 2,000 cycles | `make gate` |
+| Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, final RTL | every control output known | passed on the netlist synthesized at `a17f367`: no control output unknown in any cycle, REQ ready 130 cycles after reset, no error, 157 s | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset, RTL of `ed4c812` | every control output known | passed on the netlist of that RTL (synthesized at `d2ec3ad`): no control output unknown in any cycle, REQ ready 130 cycles after reset, no error. Compile 124 s, 303 s in all | `make gate-slice` |
 | Synthesized 256 KiB slice from X in Icarus, 200 cycles after reset | every control output known | RTL of `b265dbf`: passed, all 26 control outputs known in every cycle, REQ ready after 130 cycles | `make gate-slice` |
 | The same in Verilator, seeds 1 to 3 compared cycle by cycle | every control output equal | RTL of `b265dbf`: passed on all 26 outputs in all 200 cycles | `make gate-slice SIM=verilator` |
+| top_smoke on the synthesized 256 KiB slice, final RTL | passes | passed in 16,920 cycles on the netlist synthesized at `a17f367`, build 5,533 s at two jobs on a heavily loaded machine, run 116 s | `make gate-slice-test` |
+| top_hit_latency on the same netlist, final RTL | at most 12 cycles to the first beat | passed, 11 cycles in every bank, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs | `make gate-slice-test` build (doc/physical.rst) |
 | top_smoke on the synthesized 256 KiB slice, RTL of `ed4c812` | passes | passed in 16,920 cycles on the netlist synthesized at `d2ec3ad`, build 1,770 s at two jobs, run 69 s | `make gate-slice-test` |
 | top_hit_latency on the same netlist, RTL of `ed4c812` | at most 12 cycles to the first beat | passed, 11 cycles in every bank, 17,667 cycles, run 61 s, on the `Vtb_top` of the top_smoke build run by hand with the script's plusargs | `make gate-slice-test` build (doc/physical.rst) |
 | top_smoke on the synthesized 256 KiB slice | passes | RTL of `b265dbf` (netlist synthesized at `126da54`, the same figures as `c198a8c`): passed in 16,920 cycles, build 2,325 s at two jobs (peak 11.6 GB over all its processes), run 70 s. Also passed on the netlist of `ecef5ba` | `make gate-slice-test` |
