@@ -724,12 +724,12 @@ reason for the fix, because they changed the state of tests in the table.
        the first edge when it starts low. The check now starts at the second
        edge, as the other power-on checks do. No seed of ``make test`` or
        the sweep is among the twelve.
-   * - ``top_io_random`` fails on seeds 13, 23, 24 and 35 with a fill whose
+   * - ``top_io_random`` fails on seeds 13, 20, 23, 24 and 35 with a fill whose
        data differs from the scoreboard's
      - Not fixed. The scoreboard meets the line first at a core fill while a
        partial I/O write merged with memory has reached memory but not yet
        its B. It takes the line from memory, which already holds the write,
        and then applies the write again at the B, over the cores' later
        stores. A line operation may be seen before its burst's B, so the
-       slice is right. Seed 13, from the seed sweep, is a listed line of
+       slice is right. Seeds 13 and 20, from the seed sweep, are listed lines of
        ``make test``.

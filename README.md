@@ -247,7 +247,7 @@ only on its listed seed and with its listed failure message.
 |---|---|
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
 | Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2.79% to 5.32% more hits over seeds 1 to 4, and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 0.9%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
-| I/O scoreboard | top_io_random fails on seeds 13, 23, 24 and 35 with a fill whose data differs from the scoreboard's. Seed 13 failed in the seed sweep and is now a line of `make test`, listed in `known_issues.txt`. The slice is right and the scoreboard is wrong. A partial I/O write merged with memory reaches memory before its B, and a line operation may be seen before its burst's B (doc/interface.rst). When the scoreboard first meets the line at a core fill in that time, it takes the line from memory, which already holds the I/O write, and then applies the write a second time at its B, over the cores' later stores. Every expected word of the three seeds equals the I/O payload. Not fixed |
+| I/O scoreboard | top_io_random fails on seeds 13, 20, 23, 24 and 35 with a fill whose data differs from the scoreboard's. Seeds 13 and 20 failed in the seed sweep and are now lines of `make test`, listed in `known_issues.txt`. The slice is right and the scoreboard is wrong. A partial I/O write merged with memory reaches memory before its B, and a line operation may be seen before its burst's B (doc/interface.rst). When the scoreboard first meets the line at a core fill in that time, it takes the line from memory, which already holds the I/O write, and then applies the write a second time at its B, over the cores' later stores. Every expected word of the three seeds equals the I/O payload. Not fixed |
 | Stress settings | Memory latency, AXI and L2 backpressure and snoop answer delays are fixed inside each test and vary only with its seed, and no test delays CompAcks by a setting. Runs of the random tests at seeds 21 to 55 with longer traffic, request noise, `+mem_aw_waits_w` and `IO_CAP` at 1 and 3 (about 175 runs on the final RTL) found no fault of the slice, but extreme latencies, caps at 1 and hot sets of one or two lines have not run |
 | I/O order checks | The read half of the beat-order rule (design review row P2) changes no outcome seen at the ports, because a later read of a burst keeps its MSHR until the earlier line is read out, so top_io_read_burst_order reaches its window only on the RTL with the rule and `nb_io_port_chk` is the check that tells the two apart. The older rule that a burst waits for the earlier bursts of its AWID is asserted by no checker, only by tests. top_io_burst_alloc_order checks the outcome only, because the rule closes the window it once counted |
 | Error line checks | `nb_trackers_chk` checks the CompAck and snoop-answer error lines against the tracker file's own record of the answers it expects, so a wrong record would not be caught there. A line raised with no error is checked but has not been shown to fail under a planted fault |
