@@ -1462,27 +1462,42 @@ and L2 timing follow the seed.
 Sweep of the final RTL
 ----------------------
 
-The final RTL (the ``rtl/`` of ``ed4c812``) is being swept on one ``tb_top``
-build of commit ``d2ec3ad``, made by the flags of ``make test`` less the
-coverage counters. Two sweeps run side by side on a machine that also ran a
-CI run, two syntheses, layouts and a gate-level build, so most runs took
-several times their usual wall time:
+The final RTL (the ``rtl/`` of ``43eca02``) was swept on one ``tb_top``
+build of commit ``a17f367``, made by the flags of ``make test`` less the
+coverage counters and at ``-O1`` instead of ``-O0``, which made the tests
+about four times faster. One C++ file of that build
+(``Vtb_top_tb_top__39.cpp``, the scheduler's triggers) was compiled at
+``-O0``, because gcc was still at work on it after 38 minutes of CPU at
+``-O1``. The sweep ran beside a CI run, two syntheses, layouts and other
+simulations:
 
 .. code-block:: sh
 
-   SWEEP_JOBS=4 dv/seed_sweep.sh <build>/Vtb_top <logs>
-   FIRST_SEED=11 LAST_SEED=20 SWEEP_JOBS=3 dv/seed_sweep.sh <build>/Vtb_top <logs2>
+   FIRST_SEED=1 LAST_SEED=20 SWEEP_JOBS=5 dv/seed_sweep.sh <build>/Vtb_top <logs>
 
-When these figures were taken the sweeps had 161 results: all 27 tests on
-seeds 1, 2, 3, 11 and 12, 18 on seed 4 and 8 on seed 13. 160 passed. The one
-failure is seed 2 of ``top_snprsp_accept_bound``, whose phase 2 never held
-a snoop answer in a cycle in which an AXI R beat was taken, so the test
-failed with its window not reached. Every acceptance bound held in that run
-(longest SNPRSP wait 1 cycle), and seed 1 reaches the window in only 3
-cycles, so the test is thin there rather than the slice at fault. Seed 2 is
-now a line of ``make test``, listed in ``known_issues.txt``. Seeds 4 to 10
-and 13 to 20 are incomplete, so the sweep does not yet meet the release
-rule above.
+All 560 runs (28 tests, seeds 1 to 20) ended, 537 passed, and the longest
+took 2,451 s of wall time on the loaded machine. The 23 failures have three
+causes, each listed:
+
+* ``top_policy_hits_shared`` fails on every seed with "hits differ by more
+  than 2%". Against the model replayed in port handshake order the slice
+  has 3.47% to 5.07% more hits on this build, the target miss listed in
+  the README. On seed 1 the build of ``make test`` gives 2.79% instead of
+  4.44%, because a build with the coverage counters does not run the same
+  cycles from the same seed.
+* ``top_io_random`` fails on seeds 13 and 20 with a scoreboard mismatch.
+  The expected words are the test's own I/O payload, which the scoreboard
+  applies a second time at the write's B (doc/design_review.rst, Testbench
+  faults). Both seeds are now listed lines of ``make test``.
+* ``top_snprsp_accept_bound`` fails seed 2 with its window not reached, as
+  listed before. The test has since changed its phase 2 so that R beats
+  meet the snoop answers, and the changed test passes seeds 1 to 20 on a
+  build of its own tree (the final RTL), with 343 to 362 contention cycles
+  with R beats on seeds 1 to 7.
+
+Every other test passed every seed, ``top_r9_partition_change`` among them,
+before it gained the count of allocations during the walk that it now
+fails (its line in ``known_issues.txt``).
 
 Earlier sweeps
 --------------
