@@ -1483,8 +1483,8 @@ causes, each listed:
   than 2%". Against the model replayed in port handshake order the slice
   has 3.47% to 5.07% more hits on this build, the target miss listed in
   the README. On seed 1 the build of ``make test`` gives 2.79% instead of
-  4.44%, because a build with the coverage counters does not run the same
-  cycles from the same seed.
+  4.44%, so the two builds do not run the same cycles from one seed. We
+  have not found which of their differences causes that.
 * ``top_io_random`` fails on seeds 13 and 20 with a scoreboard mismatch.
   The expected words are the test's own I/O payload, which the scoreboard
   applies a second time at the write's B (doc/design_review.rst, Testbench
