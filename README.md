@@ -136,25 +136,32 @@ These criteria hold:
   MR4, A2, P1, P2, E1 and E2 and the atomic old-value redirect are fixed,
   and each has a top-level or unit test that fails on the RTL before its fix
   and passes on it (doc/design_review.rst).
-- `.ci/run` passes on a clean clone of `43eca02` (the final RTL) with an
-  empty HOME: lint 12 s, test 3,919 s (138 passed, 0 failed, 3 known
-  failures: top_fwd_stale_wbb, seed 2 of top_snprsp_accept_bound and
-  top_policy_hits_shared), coverage 13 s (lines 99.0%, branches 98.7%, 137
-  of 137 cover points, 141 of 141 tests run), and beside the tests elab
-  97 s, formal 2,155 s and mutants 2,603 s (34 rows: 31 killed, 1
-  equivalent, 2 waived). The run took 70 minutes beside layouts and other
-  simulations.
+- Seeds 1 to 20 of every random top-level test ran on the final RTL
+  (`dv/seed_sweep.sh`, 560 runs, 537 passed). Every failure has its cause
+  found and is listed: top_policy_hits_shared on every seed (the hit target
+  below), seeds 13 and 20 of top_io_random (a scoreboard fault, now lines of
+  `make test`) and seed 2 of top_snprsp_accept_bound, whose window the
+  changed test now reaches on seeds 1 to 20 (doc/verification.rst).
+- Synthesis of the final RTL at both sizes has no failing setup endpoint at
+  WC (+319.3 ps at full size, +306.0 ps at 256 KiB). The synthesized 256 KiB
+  netlist passes `make gate-slice`, and `make gate-slice-test` with
+  top_smoke, and top_hit_latency on the same build (11 cycles).
 - The protocol models find no error (`make model`, not run again on the
   final RTL, which does not change the protocol).
 
 These criteria do not hold:
 
-- The seed sweep of seeds 1 to 20 of every random top-level test has not
-  run on the final RTL. Of 161 runs on the RTL of `ed4c812` 160 passed, and
-  seed 2 of top_snprsp_accept_bound did not reach its window and is listed.
-- Synthesis at both sizes and the gate-level runs are of the RTL of
-  `ed4c812` (no failing setup endpoint at WC, and top_smoke and
-  top_hit_latency passed on its 256 KiB netlist), not of the final RTL.
+- `.ci/run` on a clean clone of `eab33f7` with an empty HOME, beside a seed
+  sweep, a layout and a gate-level build with the machine at a load of 20 to
+  33, took 90 minutes and failed in two steps. In `make test` (5,353 s, 138
+  passed, 2 known failures) top_r9_partition_change failed with its new
+  window check, which that tree did not yet list. In `make formal`
+  (3,955 s) trk_life_bmc hit its 900 s limit at 941 s; run alone on the same
+  tree afterwards it passed in 61 s. Every other proof passed, trk_life in
+  307 s. Lint 17 s, coverage 10 s (lines 99.0%, branches 98.7%, 137 of 137
+  cover points), elab 95 s and mutants 4,683 s (34 rows: 31 killed, 1
+  equivalent, 2 waived) passed. The later commits list the r9 failure and
+  two sweep seeds and change documents. `.ci/run` has not run on them here.
 - `make pnr` does not pass. Under the present crossing times (constraints
   of `25b9d08`, flow settings of `bee39c0`) nb_decide, nb_trk_cam,
   nb_trk_errors, nb_maint, nb_scrub, nb_part, nb_trk_alloc and nb_regs pass,
@@ -166,7 +173,12 @@ These criteria do not hold:
   left of the tag pipeline and the tracker file beside their parts has no
   layout.
 - Total hits on lines shared by every core differ from the model replayed in
-  port handshake order by 2.79% to 5.32%, against the 2% of use case 2.
+  port handshake order by 2.79% to 5.32% in the build of `make test` (seeds
+  1 to 4) and by 3.47% to 5.07% in the sweep build (seeds 1 to 20), against
+  the 2% of use case 2.
+- top_r9_partition_change no longer reaches the window it aims at: partition
+  0 allocates nothing while the reclaim walk runs. It is listed, and its
+  stimulus needs traffic whose fills arrive during the walk.
 - The whole-lifetime completion bound (`trk_bound`) is undecided as one
   proof. It is proved in parts: stage bounds, step rules and the retirement
   hold, their sum along every flow of `trk_sum`, and, since `trk_life` now
