@@ -214,10 +214,10 @@ figures are at `LLC_SETS=256` in Verilator.
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
-| Seeds 1 to 20 of every random top-level test, RTL of `ed4c812` | all pass | not finished: 161 runs (every test on seeds 1, 2, 3, 11 and 12, 18 tests on seed 4, 8 on seed 13), 160 passed. Seed 2 of top_snprsp_accept_bound failed with its window not reached (no snoop answer held beside an R beat) and is now a listed known issue of `make test` | `dv/seed_sweep.sh` (doc/verification.rst) |
+| Seeds 1 to 20 of every random top-level test, final RTL | all pass | 560 runs of 28 tests, 537 passed. top_policy_hits_shared failed every seed on the hit target, top_io_random seeds 13 and 20 on a scoreboard fault, top_snprsp_accept_bound seed 2 with its window not reached (before the test changed). Each is listed with its cause. The longest run took 2,451 s on a loaded machine | `dv/seed_sweep.sh` on a `make test` build at `-O1` without the coverage counters (doc/verification.rst) |
 | Seeds 1 to 20 of every random top-level test, RTL of `b265dbf` | all pass | all 27 tests passed seeds 1 to 20, none failed (seed 1 in `make test`, the others in two sweeps of 88 and 432 runs, the longest run 884 s) | `dv/seed_sweep.sh` on a `make test` build (doc/verification.rst) |
 | Protocol models, three cores and two lines | no error | nb_msg 213,406 states, nb_pipe 1,024,720 states, no error. 48 s and 47 s in the run of doc/protocol_models.rst, 56 s and 52 s in a later run | `make model` |
-| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `43eca02` (final RTL): passed in 70 min (lint 12 s, test 3,919 s with 138 passed and 3 known failures, coverage 13 s, and beside the tests elab 97 s, formal 2,155 s, mutants 2,603 s), beside layouts and other simulations. On `77d0fbb` (RTL of `ed4c812`): 41 min beside a layout and a seed sweep. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | ten minutes for `make lint test elab`, half an hour in all | on `eab33f7`: failed after 90 min at a machine load of 20 to 33 (lint 17 s, test 5,353 s with top_r9_partition_change not yet listed, coverage 10 s, and beside the tests elab 95 s, formal 3,955 s with trk_life_bmc stopped at its 900 s limit, mutants 4,683 s). On `43eca02` (final RTL): passed in 70 min beside layouts and other simulations. The last run on a free machine, with every step after the one before, took 2,713 s | `.ci/run` |
 | RTL line and branch coverage | 90% | lines 99.0%, branches 98.7% (CI run on `43eca02`) | `make coverage` |
 | Cover points of the test plan | every point hit | 137 of 137 (the same run) | `make coverage` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 34 rows: 31 killed, 1 proved equivalent (M19), 2 waived (M10, M15), 2,603 s in the CI run on `43eca02` | `make mutants` |
