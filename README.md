@@ -267,7 +267,7 @@ only on its listed seed and with its listed failure message.
 | Timing | The slice-level figures are before placement only. Hold before CTS is negative at BC on many endpoints (-25.9 ps at full size), and nets are unbuffered until placement |
 | Cells | The 256 KiB slice has 574,096 cells (final RTL), far above the 60,000 to 80,000 cells that design review row R16 expected. The atomic old-value store (3,120 bits, 16,778 cells), the egress hit FIFOs and the 6,304 bits of ingress request entries stay in flops, each for the reason in doc/physical.rst. The old-value store would be far cheaper in a register-file macro, which the wrappers' 4,096-bit rule does not allow |
 | Crossings between parts | syn/constraint.sdc now gives a crossing time on both sides of every unregistered port between two parts of the tag pipeline and the tracker file and between a part and its slice neighbours (270 of 455 port pairs that are not a flop on both sides), from arrivals and needs of the parts synthesized alone, read by hand (doc/physical.rst). Two P4 paths do not fit one cycle when the parts' figures and the glue of nb_trackers are added before wires: the CAM's `p4_match` through the chain picks of nb_trackers into the table's `succ_p4` and chain inputs (-210 ps), and `fwd_release` through the unpin decode (-116 ps). `make synth` times them whole and finds no failing endpoint (RTL of `ed4c812`), so the sum of the parts' worst figures is pessimistic there, but the split constraints cannot give both parts their need. The other 118 pairs, between units that are not parts, keep the 900 ps port model. In 41 of them the driver arrives after 900 ps, all positive before wires in the sum, and crossings halfway between arrival and need made five units fail before placement, so those valid/ready chains need a budget per chain |
-| Layout | The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
+| Layout | Under the present crossing times 8 parts and units pass and 7 whose crossings changed have no layout: nb_trk_table (its one try under new crossings was stopped in detailed routing), nb_snoop_engine, nb_trk_complete, nb_issue_arb, nb_data_bank, nb_io_port and nb_ingress, each of which passed or was tried under the earlier crossings, and whose routers need 7 to 14 GB. The slice as a whole is not laid out, and 3 of the 24 lines of `syn/units.txt` do not pass under the earlier crossings. nb_trk_cam, which missed setup at WC by 9.7 ps in two tries, passes with its head pick moved into the tracker file. nb_line_buf failed before detailed routing in two tries (59 global routing overflows at 40%, and at 30% a repair buffer that detailed placement could not legalize). Its third try, with the macros placed in rows by array and columns by bit range (`syn/macros_nb_line_buf.tcl`), left global routing with no overflow and its repairs legalized, but its detailed routing has no result yet. The second try of nb_issue_arb met setup after global routing and was killed for memory in detailed routing, and its RTL has changed since. The second try of nb_ram_sp_staged was stopped in detailed routing. Routers of the mid-size units need 7 to 14 GB, so these units need the machine's memory nearly alone. What is left of the tag pipeline and the tracker file beside their parts has no layout and is not wiring only (`make -C syn remainder`: 38,839 generic cells with 7,010 flops and 72 macros in the tag pipeline, 26,396 cells with 99 flops in the tracker file), and its paths between parts are timed only by `make synth`. The arbiter's outputs to the modify step, ingress, I/O port, maintenance and scrubber are timed whole only by `make synth`, because `arb_mod_args_p0` leaves the arbiter at 2,024 ps after CTS against the 900 ps port model. The port delays of a unit are counted from the clock at one of its own flops, so skew between that flop and the others is covered only by the clock uncertainty (doc/physical.rst) |
 | Gate level | `make gate` checks one routed unit (nb_learn_regs). On the netlist of the RTL of `ed4c812` `make gate-slice-test` passed top_smoke, and top_hit_latency passed on the same build run by hand. Two tests that read the slice's internals (top_wbb_spare_deadlock, top_ingress_error_same_cycle) kept the netlist build from compiling until their reads were put under `NB_SLICE_BACKDOOR`, and now fail in it by design. No other top-level test has run on a netlist. The gate build of tb_top took 30 to 39 minutes at two jobs and peaked at 11.6 GB. In its gate build the reset port checker takes the end of the walk from the first REQ ready, the final flush does not count the arrays, and tests that read the slice's internals fail (doc/physical.rst) |
 | CI time | `.ci/run` took 2,713 s on a free machine when every step ran after the one before, above the half hour the requirements aim at. Elaboration, the proofs and the mutants run beside `make test`. The run on `43eca02` took 70 minutes on a machine shared with layouts and other simulations, and it has not been timed on a free machine. From the CPU time of its parts we expect 27 to 36 minutes on a free machine with eight cores, so the half hour may still be missed. The tail is the wide compile of M25 beside the last tests. Most of that CPU time is the top-level tests (about 5,400 s), which run a tb_top compiled at `-O0`. In 90 s of top_random_16core sampled with perf, on a build without the coverage counters, 83% of the time went to the design's evaluation functions and Verilator's small accessors, which `-O0` does not inline, and tb_data_array and tb_trackers run 7.5 and 10 times faster at `-O1` than at `-O0`. Compiling only the design's evaluation files (71 files, 70 of the 548 MB of C++ in the tb_top of `make test`) at `-O1` is the likely remedy and is not done. One of 5.4 MB, from a build without the coverage counters, took 18 s of CPU to compile at `-O0` and 38 s at `-O1`. Tests and mutant runs are stopped by CPU time, not wall time, because on a loaded machine a top-level test can take five to seven times its usual time |
 | Mutants | A tb_top row recompiles only the C++ files its fault changes, so most rows spend their build in the Verilator pass, about 250 to 330 s of CPU with the coverage counters (M21, M22 and M24 recompiled one or two design files beside make test). M25 changes a header Verilator generates and recompiles all of tb_top, so its build now compiles on up to `JOBS` jobs, one per 1.5 GB of available memory. That wide compile was started on this tree but not timed to its end. In CI the tb_top rows share the machine with the tests of `make test`, up to four builds at once. A build killed for memory is started again, and mutant builds are the kernel's first choice when memory runs out, but three kills in a row fail the row |
