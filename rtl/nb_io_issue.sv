@@ -4,9 +4,9 @@
 // turn. A squash at P1 offers it again; otherwise its MSHR is bound to its
 // slot and the next offer waits for this one's first plan at P4 that is not a
 // retry. A read whose plan snoops takes effect only when the answers are in,
-// so the next line of its burst is held until that MSHR has its data. The
-// write side holds the next line of a burst itself, until the line before it
-// has retired.
+// so the next line of its burst is held until that MSHR has its data. A
+// write's first plan is reported to the write side, which holds the next line
+// of the burst while the plan's snoops or memory merge are outstanding.
 
 module nb_io_issue
   import nb_pkg::*;
@@ -19,6 +19,9 @@ module nb_io_issue
     input  logic      wr_issue_valid,
     input  nb_io_op_t wr_issue_op,
     output logic      issue_wr_take,
+    output logic      wr_effect_valid,
+    output logic      wr_effect_wait,
+    output nb_trk_t   wr_effect_mshr,
     input  logic      rd_issue_valid,
     input  nb_io_op_t rd_issue_op,
     input  logic      rd_issue_follows,
@@ -88,6 +91,13 @@ module nb_io_issue
   assign p1_squash = p1_mine && (pipe_all_p1_result.outcome == NB_P1_SQUASH);
   assign effect    = (state_q == IssueEffect) && pipe_trk_upd_valid_p4 &&
                      (pipe_trk_upd_id_p4 == mshr_q) && !pipe_trk_upd_plan_p4.repass;
+
+  // A write that snoops or merges with memory takes effect only at its data
+  // pass
+  assign wr_effect_valid = effect && (op_q.op == NB_OP_IO_WRITE);
+  assign wr_effect_wait  = (pipe_trk_upd_plan_p4.snoop_targets != '0) ||
+                           pipe_trk_upd_plan_p4.mem_read;
+  assign wr_effect_mshr  = mshr_q;
 
   assign issue_bind_valid = p1_mine && !p1_squash;
   assign issue_bind_slot = op_q.slot;

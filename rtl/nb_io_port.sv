@@ -103,6 +103,9 @@ module nb_io_port
   logic                              wr_issue_valid;
   nb_io_op_t                         wr_issue_op;
   logic                              issue_wr_take;
+  logic                              wr_effect_valid;
+  logic                              wr_effect_wait;
+  nb_trk_t                           wr_effect_mshr;
   logic                              rd_issue_valid;
   nb_io_op_t                         rd_issue_op;
   logic                              rd_issue_follows;
@@ -155,6 +158,13 @@ module nb_io_port
       .wr_issue_valid       (wr_issue_valid),
       .wr_issue_op          (wr_issue_op),
       .issue_wr_take        (issue_wr_take),
+      .wr_effect_valid      (wr_effect_valid),
+      .wr_effect_wait       (wr_effect_wait),
+      .wr_effect_mshr       (wr_effect_mshr),
+      .pipe_trk_upd_valid_p4 (pipe_trk_upd_valid_p4),
+      .pipe_trk_upd_id_p4    (pipe_trk_upd_id_p4),
+      .pipe_trk_upd_repass_p4(pipe_trk_upd_plan_p4.repass),
+      .trk_io_retire        (trk_io_retire),
       .wr_err_valid         (wr_err_valid),
       .wr_err_line          (wr_err_line)
   );
@@ -204,6 +214,9 @@ module nb_io_port
       .wr_issue_valid       (wr_issue_valid),
       .wr_issue_op          (wr_issue_op),
       .issue_wr_take        (issue_wr_take),
+      .wr_effect_valid      (wr_effect_valid),
+      .wr_effect_wait       (wr_effect_wait),
+      .wr_effect_mshr       (wr_effect_mshr),
       .rd_issue_valid       (rd_issue_valid),
       .rd_issue_op          (rd_issue_op),
       .rd_issue_follows     (rd_issue_follows),

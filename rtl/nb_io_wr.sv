@@ -5,9 +5,10 @@
 // time, and each finished line is written to the write staging RAM under an
 // I/O slot and offered as a line operation. A burst answers B once all its
 // line operations have retired, in AW order. A line operation may issue only
-// when no older burst of its AWID still has line operations in flight, and
-// only once the line operation before it in its own burst has retired, so
-// writes take effect in AW order per ID and in beat order within a burst.
+// once the line before it in its burst, and every line of an older burst of
+// its AWID, has taken effect, so writes take effect in AW order per ID and in
+// beat order within a burst. A line takes effect at its first plan, or at its
+// data pass when that plan snoops or merges with memory.
 
 module nb_io_wr
   import nb_pkg::*;
@@ -55,6 +56,15 @@ module nb_io_wr
     output logic      wr_issue_valid,
     output nb_io_op_t wr_issue_op,
     input  logic      issue_wr_take,
+    input  logic      wr_effect_valid,
+    input  logic      wr_effect_wait,
+    input  nb_trk_t   wr_effect_mshr,
+
+    // Passes and retirement of the MSHRs that hold a burst back
+    input logic            pipe_trk_upd_valid_p4,
+    input nb_trk_t         pipe_trk_upd_id_p4,
+    input logic            pipe_trk_upd_repass_p4,
+    input nb_io_mshr_vec_t trk_io_retire,
 
     // Burst errors
     output logic          wr_err_valid,
@@ -225,7 +235,46 @@ module nb_io_wr
     end
   end
 
-  // Same-AWID order: no older burst of the ID may still have work
+  // Lines that have not taken effect. Lines of a burst issue one at a time,
+  // so each burst has at most one such line. It opens when the issue unit
+  // takes it and closes at its first plan, or, when that plan snoops or merges
+  // with memory, at the MSHR's next plan (its data pass). Retirement closes it
+  // too.
+  logic          [NB_IO_BURSTS-1:0] open_q;
+  logic          [NB_IO_BURSTS-1:0] defer_q;
+  nb_trk_t                          defer_mshr_q [NB_IO_BURSTS];
+  nb_burst_idx_t                    taken_burst_q;
+
+  always_ff @(posedge clk) begin
+    if (issue_wr_take) taken_burst_q <= op_burst_q;
+    if (wr_effect_valid) defer_mshr_q[taken_burst_q] <= wr_effect_mshr;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= '0;
+      defer_q <= '0;
+    end else begin
+      for (int entry = 0; entry < NB_IO_BURSTS; entry++) begin
+        logic passed;
+        logic retired;
+        passed  = pipe_trk_upd_valid_p4 && !pipe_trk_upd_repass_p4 &&
+                  (pipe_trk_upd_id_p4 == defer_mshr_q[entry]);
+        retired = trk_io_retire[defer_mshr_q[entry][NB_MSHR_W-1:0]];
+        if (issue_wr_take && (op_burst_q == nb_burst_idx_t'(entry))) begin
+          open_q[entry] <= 1'b1;
+        end else if (wr_effect_valid && (taken_burst_q == nb_burst_idx_t'(entry))) begin
+          open_q[entry]  <= wr_effect_wait;
+          defer_q[entry] <= wr_effect_wait;
+        end else if (defer_q[entry] && (passed || retired)) begin
+          open_q[entry]  <= 1'b0;
+          defer_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Same-AWID order: every line of an older burst of the ID has taken effect
   logic older_busy;
 
   always_comb begin
@@ -237,17 +286,16 @@ module nb_io_wr
       age = nb_burst_idx_t'(entry) - head_q;
       if (entry_valid_q[entry] && (age < age_op) &&
           (entry_q[entry].id == entry_q[op_burst_q].id) &&
-          (!entry_assembled_q[entry] || (entry_ops_q[entry] != '0))) begin
+          (!entry_assembled_q[entry] || open_q[entry])) begin
         older_busy = 1'b1;
       end
     end
   end
 
-  // Beat order: the counter of the line's own burst includes this line, so
-  // anything above one is an earlier line of the burst that has not retired
+  // Beat order: the line before this one in its burst has taken effect
   logic earlier_busy;
 
-  assign earlier_busy   = (entry_ops_q[op_burst_q] != OpsW'(1));
+  assign earlier_busy   = open_q[op_burst_q];
   assign wr_issue_valid = op_valid_q && !older_busy && !earlier_busy;
   assign wr_issue_op    = op_q;
 

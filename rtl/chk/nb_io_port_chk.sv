@@ -114,19 +114,24 @@ module nb_io_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     issue_bind_valid |-> !u_slots.free_q[u_issue.op_q.slot]);
 
-  // Beat order within a burst. Each line operation takes its burst from its
-  // slot. A write stays open from its binding until its MSHR retires, a read
-  // until its first plan when that plan snoops nobody, else until its data is
-  // ready. No line operation binds while another of its burst is open.
+  // Beat order within a burst and write order per AWID. Each line operation
+  // takes its burst from its slot. A write stays open from its binding until
+  // its first plan when that plan neither snoops nor reads memory, else until
+  // its next plan (the data pass) or its retirement. A read stays open until
+  // its first plan when that plan snoops nobody, else until its data is
+  // ready. No line operation binds while another of its burst is open, and
+  // no write binds while a write of another burst with its AWID is open.
   typedef logic [NB_IO_BURST_W-1:0] burst_idx_t;
 
   burst_idx_t      slot_burst         [NB_IO_SLOTS];
   burst_idx_t      mshr_burst         [   NB_MSHRS];
   nb_io_mshr_vec_t write_open;
+  nb_io_mshr_vec_t write_planned;
   nb_io_mshr_vec_t read_open;
   nb_io_mshr_vec_t read_planned;
   logic            write_bind;
   logic            write_earlier_open;
+  logic            write_same_id_open;
   logic            read_earlier_open;
 
   assign write_bind = issue_bind_valid && !issue_rd_bound;
@@ -139,9 +144,10 @@ module nb_io_port_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_open   <= '0;
-      read_open    <= '0;
-      read_planned <= '0;
+      write_open    <= '0;
+      write_planned <= '0;
+      read_open     <= '0;
+      read_planned  <= '0;
     end else begin
       for (int m = 0; m < NB_MSHRS; m++) begin
         logic bind_here;
@@ -150,10 +156,18 @@ module nb_io_port_chk
         plan_here = pipe_trk_upd_valid_p4 && (pipe_trk_upd_id_p4 == nb_trk_t'(m)) &&
             !pipe_trk_upd_plan_p4.repass;
         if (bind_here) begin
-          write_open[m]   <= !issue_rd_bound;
-          read_open[m]    <= issue_rd_bound;
-          read_planned[m] <= 1'b0;
+          write_open[m]    <= !issue_rd_bound;
+          write_planned[m] <= 1'b0;
+          read_open[m]     <= issue_rd_bound;
+          read_planned[m]  <= 1'b0;
         end else begin
+          if (write_open[m] && plan_here) begin
+            write_planned[m] <= 1'b1;
+            if (write_planned[m] || ((pipe_trk_upd_plan_p4.snoop_targets == '0) &&
+                                     !pipe_trk_upd_plan_p4.mem_read)) begin
+              write_open[m] <= 1'b0;
+            end
+          end
           if (trk_io_retire[m]) write_open[m] <= 1'b0;
           if (read_open[m] && plan_here && !read_planned[m]) begin
             read_planned[m] <= 1'b1;
@@ -167,16 +181,20 @@ module nb_io_port_chk
 
   always_comb begin
     write_earlier_open = 1'b0;
+    write_same_id_open = 1'b0;
     read_earlier_open  = 1'b0;
     for (int m = 0; m < NB_MSHRS; m++) begin
       if (mshr_burst[m] == slot_burst[issue_bind_slot]) begin
         write_earlier_open |= write_open[m];
         read_earlier_open |= read_open[m];
+      end else if (u_wr.entry_q[mshr_burst[m]].id == u_wr.entry_q[slot_burst[issue_bind_slot]].id) begin
+        write_same_id_open |= write_open[m];
       end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) write_bind |-> !write_earlier_open);
+  assert property (@(posedge clk) disable iff (!rst_n) write_bind |-> !write_same_id_open);
   assert property (@(posedge clk) disable iff (!rst_n) issue_rd_bound |-> !read_earlier_open);
 
   // Every refused burst and every reserved atomic or WB class is reported in
