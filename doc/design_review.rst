@@ -384,9 +384,11 @@ failing test stays in ``make test`` and is listed in
        first.
      - Serious
      - The write side offers the next line of a burst only after the line
-       before it has retired, and a read that follows a snooping read of its
-       burst waits until that read has its data (see the microarchitecture).
-       ``nb_io_port_chk`` asserts both rules.
+       before it has taken effect: at its first plan when it neither snoops
+       nor merges with a memory read, else at its data pass. A read that
+       follows a snooping read of its burst waits until that read has its
+       data (see the microarchitecture). ``nb_io_port_chk`` asserts both
+       rules.
      - ``top_io_burst_snoop_order`` builds the write case with I/O reads and
        then core reads of B as the poll, and ``top_io_burst_alloc_order`` the
        stash case. Both failed on the RTL before the fix on seeds 1 to 3 and

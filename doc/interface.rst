@@ -2004,16 +2004,22 @@ writes the bytes of its window whose ``wstrb`` bits are set. Consecutive
 beats that fall into one 64-byte line form one line operation. A burst that
 crosses a 4 KiB boundary is handled as addressed.
 
-The line operations of a burst take effect in beat order. A write line
-operation takes effect only after the one before it in its burst has every
-snoop answer and its data in place, in the LLC or handed to the memory port.
-A read line operation takes effect only after the one before it in its burst
-has its snoop answer, when it snoops. For example, when one burst writes
-lines A and B and core 0 answers the snoop for A late, no core or I/O read
-returns the new B before core 0's answer has arrived. When a stash writes
-the last byte of A and the first bytes of B into a partition with room for
-one line, A takes that line and B goes to memory, whichever merge read
-memory answers first.
+The line operations of a burst take effect in beat order, because the slice
+starts a line operation only once the one before it in its burst has taken
+effect. A write line operation that snoops no core, and either writes the
+whole line or merges with an LLC hit, takes effect when it enters the tag
+pipeline. One that snoops, or merges with a memory read, takes effect once
+its last snoop answer and its merge data are in and the line has been placed
+in the LLC or handed to the memory port. A read line operation takes effect
+when it enters the tag pipeline, or at its snoop answer when it snoops. For
+example, when one burst writes lines A and B and core 0 answers the snoop
+for A late, no core or I/O read returns the new B before core 0's answer has
+arrived. When a stash writes the last byte of A and the first bytes of B
+into a partition with room for one line, A takes that line and B goes to
+memory, whichever merge read memory answers first. A line that took effect
+on entry has no allocation order against the later lines of its burst, so
+when a stash burst brings more whole lines than its partition has room for,
+which of them allocate is free.
 
 A WRAP or FIXED burst, the reserved burst type or a ``size`` above 5 is an
 I/O error. For a write, every W beat is accepted and discarded and B carries
@@ -2061,9 +2067,9 @@ A write line operation invalidates every L2 copy and then places the line.
 B (OKAY) is sent once every line operation of the burst has every snoop
 answer and its data in place, in the LLC or handed to the memory port. Writes
 with one AWID become visible in order. A line operation of a later burst with
-the same AWID takes effect only after the earlier burst's line operations have
-every snoop answer and their data in place, and B responses for one ID come in
-AW order. The order between different AWIDs is free.
+the same AWID takes effect only after every line operation of the earlier
+burst has taken effect, and B responses for one ID come in AW order. The
+order between different AWIDs is free.
 
 A stash therefore lands as a C4 line at RRPV 0, and the next core read of the
 line hits, while every old holder has been invalidated.

@@ -1086,35 +1086,44 @@ MSHR (``io_trk_done``).
 
 The issue unit offers one line operation at a time and waits for its first
 plan at P4 that is not a retry before offering the next. A squash at P1
-offers it again. That alone does not keep beat order, because a write takes
-effect only when its snoop answers are in and its data pass has placed the
-line, and a read that snoops takes effect at the answer. So we hold the next
-line of a burst until the one before it is done:
+offers it again. That first plan is where most line operations take effect,
+so the port issues about one line every five to six cycles. A write that
+snoops, or merges with a memory read, takes effect only at its data pass,
+after the answers and the merge data, and a read that snoops takes effect at
+the answer. So we hold the next line of a burst until the one before it has
+taken effect:
 
-* The write side offers a line operation only when the line before it in its
-  burst has retired. Its burst's count of line operations in flight, the
-  count that also gates B, then holds only this line. A write line operation
-  is also offered only when no older burst with its AWID has line operations
-  left.
+* The issue unit reports each write's first plan to the write side
+  (``wr_effect_valid``), with whether it snoops or reads memory
+  (``wr_effect_wait``). The write side keeps one open line per burst
+  (``open_q``): it opens when the issue unit takes the line and closes at
+  that first plan, or, when the plan snoops or reads memory, at the MSHR's
+  next plan that is not a retry (the data pass) or at its retirement,
+  whichever comes first (``defer_q``, ``defer_mshr_q``). A write line
+  operation is offered only when its burst has no open line and no older
+  burst with its AWID has one.
 * The read side marks every line operation that is not the first of its
   burst (``rd_issue_follows``). When the plan of the last read line operation
   snooped, the issue unit holds a marked read until that MSHR reports its
   data (``trk_io_ready``). A read whose plan snoops nobody has taken effect
   at that plan and holds nothing back.
 
-The held line waits in the write side's line register, so W beats of later
+A partial write that hits in the LLC merges with the LLC copy and is not
+held, because any later access to the line waits behind its tracker. The
+held line waits in the write side's line register, so W beats of later
 lines and later bursts, of any AWID, stop at the end of the line after it.
 Reads and writes still take turns at the issue unit, so a held write does not
-stop reads, and a held read does not stop writes. Each write line operation
-of a burst waits for the whole life of the one before it, even when neither
-snoops nor merges. No I/O throughput is specified.
+stop reads, and a held read does not stop writes. No I/O throughput is
+specified.
 
 B for a burst is sent once all its MSHRs have retired, in AW order. Slots
 come free when their MSHR retires. At most ``IO_CAP`` slots are in use.
 ``nb_io_port_chk`` keeps the burst of every bound line operation and asserts
-that no line operation binds while another of its burst is open. A write is
-open until its MSHR retires, and a read until its first plan when that plan
-snoops nobody, else until its data is ready.
+that no line operation binds while another of its burst is open, and that no
+write binds while a write of another burst with its AWID is open. A write is
+open until its first plan when that plan neither snoops nor reads memory,
+else until its next plan or its retirement. A read is open until its first
+plan when that plan snoops nobody, else until its data is ready.
 
 Signals between units
 ---------------------

@@ -6,7 +6,8 @@
 // retry. A read whose plan snoops takes effect only when the answers are in,
 // so the next line of its burst is held until that MSHR has its data. A
 // write's first plan is reported to the write side, which holds the next line
-// of the burst while the plan's snoops or memory merge are outstanding.
+// of the burst until that write's data pass when the plan snoops or merges
+// with memory.
 
 module nb_io_issue
   import nb_pkg::*;
@@ -92,12 +93,11 @@ module nb_io_issue
   assign effect    = (state_q == IssueEffect) && pipe_trk_upd_valid_p4 &&
                      (pipe_trk_upd_id_p4 == mshr_q) && !pipe_trk_upd_plan_p4.repass;
 
-  // A write that snoops or merges with memory takes effect only at its data
-  // pass
+  // First plan of a write, for the write side
   assign wr_effect_valid = effect && (op_q.op == NB_OP_IO_WRITE);
   assign wr_effect_wait  = (pipe_trk_upd_plan_p4.snoop_targets != '0) ||
                            pipe_trk_upd_plan_p4.mem_read;
-  assign wr_effect_mshr  = mshr_q;
+  assign wr_effect_mshr = mshr_q;
 
   assign issue_bind_valid = p1_mine && !p1_squash;
   assign issue_bind_slot = op_q.slot;

@@ -242,7 +242,7 @@ module nb_io_wr
   // too.
   logic          [NB_IO_BURSTS-1:0] open_q;
   logic          [NB_IO_BURSTS-1:0] defer_q;
-  nb_trk_t                          defer_mshr_q [NB_IO_BURSTS];
+  nb_trk_t                          defer_mshr_q  [NB_IO_BURSTS];
   nb_burst_idx_t                    taken_burst_q;
 
   always_ff @(posedge clk) begin
