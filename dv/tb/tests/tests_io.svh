@@ -15,5 +15,6 @@
 `include "top_io_cap.svh"
 `include "top_io_fixed_error_count.svh"
 `include "top_io_burst_snoop_order.svh"
+`include "top_io_same_id_snoop_order.svh"
 `include "top_io_burst_alloc_order.svh"
 `include "top_io_read_burst_order.svh"
