@@ -17,3 +17,4 @@
 `include "top_io_burst_snoop_order.svh"
 `include "top_io_burst_alloc_order.svh"
 `include "top_io_read_burst_order.svh"
+`include "top_io_write_burst_rate.svh"
