@@ -188,6 +188,15 @@ task automatic top_io_write_burst_rate();
     rate_expect_llc(second_base, 8, 1'b0, "same AWID, second burst");
     rate_read_back(first_base, 8, 8, "same AWID, first burst");
     rate_read_back(second_base, 8, 9, "same AWID, second burst");
+
+    // Core 0 reads the pair back as well, so the end-of-test SF inclusion
+    // check has holders to look at
+    for (int word = 0; word < 64; word++) begin
+      load_expect(0, first_base + nb_addr_t'(8 * word), payload_word(first_payload, 8 * word),
+                  "same AWID, core read of the first burst");
+      load_expect(0, second_base + nb_addr_t'(8 * word), payload_word(second_payload, 8 * word),
+                  "same AWID, core read of the second burst");
+    end
   end
 
   // Every case has run before a slow one fails the test
