@@ -1016,6 +1016,27 @@ I/O and stash
    * - ``top_uc4_partitions_stash``
      - A stash to a line held in M invalidates the holder and hits on the
        next read
+   * - ``top_io_burst_snoop_order``
+     - One write burst over line A, held in M by core 0 with a late snoop
+       answer, and line B. No I/O or core read returns the new B before
+       core 0 has answered for A
+   * - ``top_io_same_id_snoop_order``
+     - The same across two bursts: A in one burst, B in the next with the
+       same AWID, sent before the first burst's B. Polls of B made while the
+       answer for A is outstanding are counted, and the test fails without
+       one. With another AWID for B the order is free and only the data is
+       checked
+   * - ``top_io_burst_alloc_order``
+     - A partial stash over the end of A and the start of B into a partition
+       with room for one line, with memory answering the merge reads out of
+       order. A allocates and B goes to memory
+   * - ``top_io_read_burst_order``
+     - A read burst over A and B while core 0 stores to B and then to A
+   * - ``top_io_write_burst_rate``
+     - Full-line write bursts of 8 and 16 lines that snoop no core, to
+       memory, with the stash hint and on LLC hits, and two 8-line bursts of
+       one AWID back to back. Each must issue a line at most every six
+       cycles, and every line is read back
 
 Atomics
 -------
