@@ -33,6 +33,14 @@ export ADDER_MAP_FILE     =
 # ABC maps each kept module on its own, because flat ABC on the whole slice ran for hours
 export SYNTH_HIERARCHICAL ?= 1
 
+# The I/O port is synthesized flat. Its retirement path runs from
+# trk_io_retire (1,900 ps) through the slot release in u_slots into the burst
+# counters of u_wr (entry_ops_q), and with the two modules mapped apart it
+# ended 32 ps short after global routing, where repair could gain no more.
+ifeq ($(NB_TOP),nb_io_port)
+export SYNTH_HIERARCHICAL = 0
+endif
+
 # Macros
 # Every macro that nb_ram_sp and nb_ram_1r1w can tile with is listed, so a
 # change of array size never needs a change here.
