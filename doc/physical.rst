@@ -398,9 +398,9 @@ repair. It has 771,928 cells, 91,550 flops and 736 macros, and took
 38.5 minutes (``NUM_CORES=3``) beside a CI run, a layout and a gate-level
 build.
 
-The eleventh run is on the final RTL (the ``rtl/`` of ``43eca02``,
-synthesized at ``a17f367``), with one error line per source in the tracker
-file and the memory port and the beat order of I/O bursts. No setup
+The eleventh run is on the ``rtl/`` of ``43eca02`` (synthesized at
+``a17f367``), with one error line per source in the tracker file and the
+memory port and the beat order of I/O bursts. No setup
 endpoint fails at WC. The worst path is the same port path, with 319.3 ps,
 and the worst register path again runs from the partition unit's shadow
 event register to the successor flags of the tracker table (466.7 ps). Hold
@@ -408,6 +408,17 @@ before CTS is +0.6 ps at WC and -22.0 ps at BC, with 74,972 endpoints short
 at BC. It has 772,537 cells (175,323 in the tracker file), 91,555 flops and
 736 macros, and took 63.9 minutes beside the 256 KiB run, layouts and a
 seed sweep.
+
+The twelfth run is on the final RTL (synthesized at ``1793327``), in which
+an I/O write line waits only until the line before it has taken effect. No
+setup endpoint fails at WC. The worst path is the same port path, with
+319.3 ps, and the worst register path runs from the P1 CAM line to the
+successor flags of the tracker table (488.7 ps). No endpoint of the I/O port
+is among the 200 worst, which end at 513.2 ps. Hold before CTS is +0.6 ps at
+WC and -23.1 ps at BC, with 74,972 endpoints short at BC, the worst of them
+``io_slice_wdata`` into the I/O staging macros. It has 772,732 cells
+(20,927 in the I/O port), 91,593 flops and 736 macros, and took
+25.9 minutes and 4.3 GB beside a layout and simulation builds.
 
 The unit table below is from the sixth run, with the fourth beside it.
 
@@ -515,9 +526,17 @@ netlist they used. The earlier runs, before the tag, are kept at the end.
      - 0
      - -0.6
      - -26.2
-   * - the final RTL (``rtl/`` of ``43eca02``), synthesized at ``a17f367``
+   * - ``rtl/`` of ``43eca02``, synthesized at ``a17f367``
      - 574,096
      - 74,877
+     - 168
+     - 306.0
+     - 0
+     - 0.6
+     - -23.1
+   * - the final RTL, synthesized at ``1793327``
+     - 574,244
+     - 74,915
      - 168
      - 306.0
      - 0
@@ -544,12 +563,18 @@ port path (279.4 ps), and its worst register path runs from the P1 CAM line
 to the successor flags of the tracker table (445.2 ps, against 334.2 ps on
 the RTL of ``b265dbf``). Hold before clock-tree synthesis is -0.6 ps at WC and
 -26.2 ps at BC, with 10,205 endpoints short at BC, left to the layout's hold
-repair. The run of ``rtl/`` of ``43eca02`` (the final RTL, with the error
-lines per source and the beat order of I/O bursts) took 59 minutes beside the
-full-size run. Its worst path is the same port path (306.0 ps), and its
+repair. The run of ``rtl/`` of ``43eca02`` (with the error lines per source
+and the beat order of I/O bursts) took 59 minutes beside the full-size run. Its worst path is the same port path (306.0 ps), and its
 worst register path runs from the P1 CAM line to the I/O write side's count
 of open line operations (``u_io.u_wr/entry_ops_q``, 480.0 ps), which the
 beat order added. Hold before clock-tree synthesis is +0.6 ps at WC and
+-23.1 ps at BC, with 10,460 endpoints short at BC. The run of the final RTL
+(synthesized at ``1793327``) took 22.3 minutes and 3.2 GB beside a layout.
+Its worst path is the same port path (306.0 ps), and its worst register path
+still ends at ``u_io.u_wr/entry_ops_q`` (463.2 ps), the count of line
+operations that gates B, from the P1 CAM line through the retirement of an
+MSHR and the release of its slot. It has 574,244 cells, 74,915 flops and
+168 macros, and hold before clock-tree synthesis is +0.6 ps at WC and
 -23.1 ps at BC, with 10,460 endpoints short at BC. The text below is about
 the first two runs. The worst register paths run from
 the occupancy event of ``nb_part`` in P4 (``u_tag_pipe/u_part/event_q``) to
@@ -2609,8 +2634,8 @@ router peak 8.3 GB.
 
 The error reporting of the I/O port changed after that layout (each error
 source has its own line to the registers, design review row P1), so the
-unit was laid out again on the final RTL (tree of ``8c51203``, whose ``rtl/``
-is that of ``ed4c812``), with a staged-RAM layout and then test runs, a
+unit was laid out again on the RTL of ``ed4c812`` (tree of ``8c51203``),
+under the earlier crossings, with a staged-RAM layout and then test runs, a
 synthesis and simulation builds beside it. It meets every criterion:
 
 .. code-block:: text
@@ -2847,6 +2872,18 @@ is the peak memory of the detailed-routing step in its log.
      - 1,540.4
      - 55 min (3)
      - 4.8 GB
+   * - ``nb_io_port``, second try (flat synthesis)
+     - ``ea771b9``
+     - 28,424 of 28,424
+     - 0
+     - 33.5 / 0.0
+     - 569.3 / 0.0
+     - 45.1
+     - 12.6
+     - 27,126
+     - 4,691.4
+     - 62 min (4)
+     - 8.8 GB
 
 .. code-block:: text
 
@@ -2860,6 +2897,7 @@ is the peak memory of the detailed-routing step in its log.
    nb_part        PASS  nets 14657/14657 routed, DRC 0, WC setup 52.3/0.0, hold WC 58.7 BC 20.9, BC setup 223.4 ps, cells 12768, area 1413.0 um2, 22 min
    nb_trk_alloc   PASS  nets 2666/2666 routed, DRC 0, WC setup 113.2/0.0, hold WC 40.2 BC 17.5, BC setup 241.2 ps, cells 2165, area 207.9 um2, 8 min
    nb_regs        PASS  nets 14749/14749 routed, DRC 0, WC setup 81.4/0.0, hold WC 32.5 BC 8.1, BC setup 651.8 ps, cells 13452, area 1540.4 um2, 55 min
+   nb_io_port     PASS  nets 28424/28424 routed, DRC 0, WC setup 33.5/0.0, hold WC 45.1 BC 12.6, BC setup 569.3 ps, cells 27126, area 4691.4 um2, 62 min
 
 The first try of ``nb_trk_cam`` under the present crossings misses setup at
 WC by 3.1 ps on one endpoint, again from ``p4_valid`` to ``p4_match``. Global
@@ -3005,11 +3043,30 @@ violations and a router of 6.9 GB, and has no result. ``nb_trk_complete``,
 whose router took 12.7 GB, did not start, because the machine had 14.5 GB
 available against the 16 GB it needs. ``nb_regs`` was laid out instead on
 the tree of ``bee39c0`` and passes, with +81.4 ps of setup at WC against
-+137.9 ps under the earlier crossings. The other units whose
-constraints changed (``nb_trk_table``, ``nb_snoop_engine``,
-``nb_trk_complete``, ``nb_issue_arb``, ``nb_data_bank``,
-``nb_io_port`` and ``nb_ingress``) have no layout under the present
-crossings, so their rows above are of the earlier crossing times.
++137.9 ps under the earlier crossings.
+
+``nb_io_port`` is laid out on the final RTL (the tree of ``ea771b9`` has the
+RTL of ``1793327``, whose logic is that of the final RTL). Its first try,
+with the I/O write side and the slot pool synthesized as separate modules,
+missed setup at WC by 32.0 ps after global routing on eight paths from
+``trk_io_retire`` (1,900 ps crossing) through the slot release of
+``u_slots`` into the burst counters ``u_wr/entry_ops_q``. About 1,020 ps of
+logic in 21 levels has to fit after the crossing, and repair after CTS
+stopped at -14.3 ps with a setup margin of 0 or 40 ps alike. That path is
+not new: on the RTL before the write order change it had +49.9 ps after
+synthesis, against +73.5 ps now. Its router was then killed for want of
+memory in detailed routing. The second try synthesizes the unit flat
+(``SYNTH_HIERARCHICAL = 0`` for ``nb_io_port`` in ``syn/config.mk``), which
+starts the same path at +127.3 ps, and meets every criterion. The worst path
+at WC is still ``trk_io_retire`` into ``u_wr/entry_ops_q`` (+33.5 ps), and
+the worst hold endpoint at BC a staging macro's write data from
+``u_wr/acc_q`` (+12.6 ps). The registers of the write order change keep at
+least +433.1 ps (``u_wr/open_q``, from the P4 plan). The cell area is
+3,363.5 um2 and the macros 1,327.9 um2. The other units whose constraints
+changed (``nb_trk_table``, ``nb_snoop_engine``, ``nb_trk_complete``,
+``nb_issue_arb``, ``nb_data_bank`` and ``nb_ingress``) have no layout under
+the present crossings, so their rows above are of the earlier crossing
+times.
 
 Gate-level check
 ----------------
@@ -3148,8 +3205,23 @@ whose ``rtl/`` and ``syn/`` are those of ``c198a8c``.
        reset and read 0x30 from ``NB_LEARN_CTRL``.
      - build 1,028 s (Verilator at 5.6 GB, then the C++ compile at ``-O0``,
        two jobs); 1,041 s in all
-   * - ``make gate-slice``, netlist of the final RTL (``rtl/`` of
-       ``43eca02``, synthesized at ``a17f367``)
+   * - ``make gate-slice``, netlist of the final RTL (synthesized at
+       ``1793327``)
+     - Passed. No control output unknown in any cycle, REQ ready 130 cycles
+       after reset, no error
+     - compile 538 s, peak 6.4 GB; 643 s in all, beside a layout
+   * - ``make gate-slice-test``, top_smoke seed 1, the same netlist
+     - Passed in 16,920 cycles, with no error
+     - Verilator 1,704 s. The C++ compile at two jobs was stopped after
+       about 14 minutes to give a layout its memory and finished by hand on
+       one job in 1,052 s (9.4 GB for one compile unit); run 72 s
+   * - top_hit_latency seed 1 on the same build, by hand with the script's
+       plusargs
+     - Passed in 17,667 cycles, 11 cycles from REQ to the first DAT beat in
+       each of the four banks
+     - run 85 s
+   * - ``make gate-slice``, netlist of ``rtl/`` of ``43eca02`` (synthesized
+       at ``a17f367``)
      - Passed. No control output unknown in any cycle, REQ ready 130 cycles
        after reset, no error
      - compile 67 s; 157 s in all
@@ -3286,8 +3358,7 @@ Not run
 * Timing of the full-size slice after placement. The full size is only
   synthesized.
 * Layouts under the present crossings of ``nb_trk_table``,
-  ``nb_snoop_engine``, ``nb_trk_complete``,
-  ``nb_issue_arb``, ``nb_data_bank``, ``nb_io_port`` and
-  ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
+  ``nb_snoop_engine``, ``nb_trk_complete``, ``nb_issue_arb``,
+  ``nb_data_bank`` and ``nb_ingress`` (see `Layouts under the P4 and P1 crossings`_).
 * Crossings for the 118 pairs between units of the slice that are not parts,
   which need a budget per handshake chain.
