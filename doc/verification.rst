@@ -61,6 +61,15 @@ initial value.
        wait without error. It keeps the longest waits and counts the cycles
        in which an SNPRSP beat waits while a WB flit or an AXI R beat is
        taken (contention cycles)
+   * - ``nb_io_order_chk``
+     - Order of I/O write line operations. It keeps the AWID of every write
+       burst from the AW handshakes and numbers each burst's lines from the W
+       beats. When a write line binds to its MSHR, every live MSHR that holds
+       an earlier line of its burst, or a line of an older burst with its
+       AWID, must have no snoop answer, merge read or modify step
+       outstanding in the tracker file. It prints how many binds had such a
+       line still live. It reads the slice's internals, so it is built only
+       with ``NB_SLICE_BACKDOOR``
    * - ``nb_head_watchdog``
      - Bound into ``nb_trackers`` from ``dv/tb/files.f``. A tracker that
        stays busy at the head of its line's chain for ``+head_limit`` cycles

@@ -8,6 +8,7 @@ dv/tb/nb_apb_bfm.sv
 dv/tb/nb_io_bfm.sv
 dv/tb/nb_reset_port_chk.sv
 dv/tb/nb_accept_chk.sv
+dv/tb/nb_io_order_chk.sv
 dv/tb/nb_head_watchdog.sv
 dv/tb/nb_ref_features.sv
 dv/tb/nb_cover_mon.sv

@@ -480,6 +480,38 @@ module tb_top
       .mem_rready  (slice_mem_rready)
   );
 
+`ifdef NB_SLICE_BACKDOOR
+  // Write line order, from the I/O port's bindings and the tracker file
+  nb_io_order_chk u_io_order_chk (
+      .clk            (clk),
+      .rst_n          (u_dut.rst_sync_n),
+      .aw_valid       (io_slice_awvalid),
+      .aw_ready       (slice_io_awready),
+      .aw_id          (io_slice_awid),
+      .aw_addr        (io_slice_awaddr),
+      .aw_len         (io_slice_awlen),
+      .aw_size        (io_slice_awsize),
+      .w_valid        (io_slice_wvalid),
+      .w_ready        (slice_io_wready),
+      .b_valid        (slice_io_bvalid),
+      .b_ready        (io_slice_bready),
+      .b_id           (slice_io_bid),
+      .slot_take      (u_dut.u_io.wr_slot_take),
+      .slot_id        (u_dut.u_io.slot_wr_id),
+      .slot_burst     (u_dut.u_io.wr_slot_burst),
+      .bind_valid     (u_dut.u_io.issue_bind_valid),
+      .bind_slot      (u_dut.u_io.issue_bind_slot),
+      .bind_mshr      (u_dut.u_io.issue_bind_mshr),
+      .bind_read      (u_dut.u_io.issue_rd_bound),
+      .trk_busy       (u_dut.u_trk.u_table.busy_q),
+      .trk_release    (u_dut.u_trk.u_table.release_now),
+      .trk_snoop_wait (u_dut.u_trk.u_table.snp_wait_q),
+      .trk_snoop_busy (u_dut.u_trk.u_table.snp_busy),
+      .trk_read_need  (u_dut.u_trk.u_table.rd_need_q),
+      .trk_modify_need(u_dut.u_trk.u_table.mod_need_q)
+  );
+`endif
+
   // ---------------------------------------------------------------------------
   // Channel gates between the L2 cluster and the slice
   // ---------------------------------------------------------------------------
@@ -937,6 +969,10 @@ module tb_top
       tb_fail($sformatf("reset port check: %s", u_reset_chk.first_violation));
     if (u_accept_chk.violations != 0)
       tb_fail($sformatf("acceptance check: %s", u_accept_chk.first_violation));
+`ifdef NB_SLICE_BACKDOOR
+    if (u_io_order_chk.violations != 0)
+      tb_fail($sformatf("I/O write order check: %s", u_io_order_chk.first_violation));
+`endif
     if (u_l2.l2_errors() != 0)
       tb_fail($sformatf("L2 cluster reports %0d errors", u_l2.l2_errors()));
   end
