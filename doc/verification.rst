@@ -66,8 +66,11 @@ initial value.
        burst from the AW handshakes and numbers each burst's lines from the W
        beats. When a write line binds to its MSHR, every live MSHR that holds
        an earlier line of its burst, or a line of an older burst with its
-       AWID, must have no snoop answer, merge read or modify step
-       outstanding in the tracker file. It prints how many binds had such a
+       AWID, must have no snoop answer or memory merge read outstanding in
+       the tracker file, and, when it snooped or read memory, no modify step
+       either. A line that snooped nobody and read no memory has taken
+       effect on entry. The data pass itself is not visible there, so a line
+       released between its modify step and its data pass is not caught. It prints how many binds had such a
        line still live. It reads the slice's internals, so it is built only
        with ``NB_SLICE_BACKDOOR``
    * - ``nb_head_watchdog``

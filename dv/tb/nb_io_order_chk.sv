@@ -64,9 +64,14 @@ module nb_io_order_chk
   longint write_binds = 0;
   longint binds_behind_live = 0;
 
-  burst_t   burst    [NB_IO_BURSTS];
+  // The slave frees a burst entry when it loads B, before the B handshake,
+  // so one more burst than its table holds can be open at the port
+  localparam int Open = 2 * NB_IO_BURSTS;
+
+  burst_t   burst    [Open];
   line_op_t slot_op  [NB_IO_SLOTS];
   line_op_t mshr_op  [NB_MSHRS];
+  bit       mshr_slow[NB_MSHRS];
   int       aw_count;
   int       w_burst;
 
@@ -101,6 +106,7 @@ module nb_io_order_chk
     foreach (burst[entry]) burst[entry].valid = 1'b0;
     foreach (slot_op[slot]) slot_op[slot].valid = 1'b0;
     foreach (mshr_op[mshr]) mshr_op[mshr].valid = 1'b0;
+    foreach (mshr_slow[mshr]) mshr_slow[mshr] = 1'b0;
     aw_count = 0;
     w_burst  = 0;
   endfunction
@@ -113,9 +119,14 @@ module nb_io_order_chk
     end else begin
       int entry;
 
-      // A released tracker no longer holds an I/O line
+      // A released tracker no longer holds an I/O line. A line that has
+      // snooped or read memory since its binding takes effect only once its
+      // modify step is done too, and any other line on entry.
       for (int mshr = 0; mshr < NB_MSHRS; mshr++) begin
         if (trk_release[mshr]) mshr_op[mshr].valid = 1'b0;
+        if (mshr_op[mshr].valid &&
+            (trk_snoop_wait[mshr] != '0 || trk_snoop_busy[mshr] || trk_read_need[mshr]))
+          mshr_slow[mshr] = 1'b1;
       end
 
       // Binding of a write line to its MSHR
@@ -140,7 +151,7 @@ module nb_io_order_chk
             if (other != mshr && earlier.valid && trk_busy[other] && (same_burst || same_id)) begin
               behind_live = 1'b1;
               if (trk_snoop_wait[other] != '0 || trk_snoop_busy[other] ||
-                  trk_read_need[other] || trk_modify_need[other])
+                  trk_read_need[other] || (mshr_slow[other] && trk_modify_need[other]))
                 note($sformatf(
                      "%s bound while %s has not taken effect (%s)",
                      op_text(op, mshr),
@@ -148,7 +159,8 @@ module nb_io_order_chk
                      state_text(other)));
             end
           end
-          mshr_op[mshr] = op;
+          mshr_op[mshr]   = op;
+          mshr_slow[mshr] = 1'b0;
         end
         slot_op[bind_slot].valid = 1'b0;
         if (behind_live) binds_behind_live++;
@@ -156,10 +168,9 @@ module nb_io_order_chk
 
       // AW, in order of acceptance
       if (aw_valid && aw_ready) begin
-        entry = aw_count % NB_IO_BURSTS;
+        entry = aw_count % Open;
         if (burst[entry].valid)
-          note($sformatf("AW of burst %0d accepted with %0d write bursts open", aw_count,
-                         NB_IO_BURSTS));
+          note($sformatf("AW of burst %0d accepted with %0d write bursts open", aw_count, Open));
         burst[entry] = '{
             valid: 1'b1,
             serial: aw_count,
@@ -175,14 +186,15 @@ module nb_io_order_chk
 
       // W beats fill bursts in AW order, and a line ends at a slot take
       if (w_valid && w_ready) begin
-        entry = w_burst % NB_IO_BURSTS;
+        entry = w_burst % Open;
         if (!burst[entry].valid || burst[entry].serial != w_burst) begin
           note($sformatf("W beat accepted for burst %0d before its AW", w_burst));
         end else begin
           if (slot_take) begin
-            if (int'(slot_burst) != entry)
+            if (int'(slot_burst) != w_burst % NB_IO_BURSTS)
               note($sformatf("line %0d of burst %0d took a slot for burst entry %0d, not %0d",
-                             burst[entry].lines_taken, w_burst, slot_burst, entry));
+                             burst[entry].lines_taken, w_burst, slot_burst,
+                             w_burst % NB_IO_BURSTS));
             slot_op[slot_id] = '{
                 valid: 1'b1,
                 serial: w_burst,
@@ -203,10 +215,10 @@ module nb_io_order_chk
       if (b_valid && b_ready) begin
         bit found;
         found = 1'b0;
-        for (int age = 0; age < NB_IO_BURSTS && !found; age++) begin
+        for (int age = 0; age < Open && !found; age++) begin
           int serial;
-          serial = aw_count - NB_IO_BURSTS + age;
-          entry    = (serial + NB_IO_BURSTS) % NB_IO_BURSTS;
+          serial = aw_count - Open + age;
+          entry  = (serial + Open) % Open;
           if (serial >= 0 && burst[entry].valid && burst[entry].serial == serial &&
               burst[entry].id == b_id) begin
             burst[entry].valid = 1'b0;
