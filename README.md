@@ -165,7 +165,9 @@ These criteria hold:
   the 32 top-level lines that issue I/O writes or reset under traffic ran
   with the checker by hand (1,359 write binds, 316 of them behind a live
   earlier line, no violation; 30 passed and the two listed failures failed
-  as listed), and `.ci/run` did not run on them here.
+  as listed). Every other top-level line of `make test` then ran on the same
+  build (95 passed, top_fwd_stale_wbb and top_r9_partition_change failed as
+  listed). `.ci/run` did not run on these commits here.
 
 These criteria do not hold:
 
