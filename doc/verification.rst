@@ -201,7 +201,7 @@ A failing test that is not fixed yet is listed in
 seed, a fixed piece of its failure message and the reason, separated by
 ``|``::
 
-   top_policy_hits_shared:1 | hits differ by more than 2% | The slice has 2.79% more hits ...
+   top_policy_hits_shared:1 | hits differ by more than 2% | The slice has 4.94% more hits ...
 
 A unit testbench runs on seed 1 only and is listed as ``tb_maint:1``. The
 failure message of a run is the first line of its log that reports a
@@ -860,83 +860,72 @@ effect in another order than their handshakes, not from the model.
 The figures below were measured on the final RTL, on a ``tb_top`` built
 with the flags of ``make test``, each run alone with its line's plusargs
 (``make test`` runs seed 1 of each). The difference is that of the slice to
-the replay, in percent of the replay.
+the replay, in percent of the replay. ``top_policy_hits`` passed seeds 1 to
+4 with these hits:
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 8 12 18 18 18
+   :widths: 20 20 20 20 20
 
-   * - Test
-     - Seed
-     - Slice hits
+   * - Seed
+     - 1
+     - 2
+     - 3
+     - 4
+   * - Slice
+     - 1792
+     - 1798
+     - 1801
+     - 1798
+   * - Handshake order
+     - 1778 (+0.79%)
+     - 1783 (+0.84%)
+     - 1786 (+0.84%)
+     - 1789 (+0.50%)
+
+``top_policy_hits_shared`` fails the target on every seed. We ran it with
+``dv/seed_sweep.sh`` on seeds 1 to 40, and on seeds 1 to 60 of a copy of
+the test whose I/O bursts take one of four AWIDs or ARIDs and are at most
+six outstanding. The copy is not part of the tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 28 28
+
+   * - Traffic
+     - Seeds
      - Handshake order
      - Answer order
-     - Outcome
-   * - ``top_policy_hits``
-     - 1
-     - 1792
-     - 1778 (+0.79%)
-     - not replayed
-     - passed
-   * - ``top_policy_hits``
-     - 2
-     - 1798
-     - 1783 (+0.84%)
-     - not replayed
-     - passed
-   * - ``top_policy_hits``
-     - 3
-     - 1801
-     - 1786 (+0.84%)
-     - not replayed
-     - passed
-   * - ``top_policy_hits``
-     - 4
-     - 1798
-     - 1789 (+0.50%)
-     - not replayed
-     - passed
    * - ``top_policy_hits_shared``
-     - 1
-     - 2729
-     - 2655 (+2.79%)
-     - 2725 (+0.15%)
-     - failed
-   * - ``top_policy_hits_shared``
-     - 2
-     - 2846
-     - 2737 (+3.98%)
-     - 2836 (+0.35%)
-     - failed
-   * - ``top_policy_hits_shared``
-     - 3
-     - 2908
-     - 2800 (+3.86%)
-     - 2911 (-0.10%)
-     - failed
-   * - ``top_policy_hits_shared``
-     - 4
-     - 2791
-     - 2650 (+5.32%)
-     - 2767 (+0.87%)
-     - failed
+     - 1 to 40
+     - +2.76% to +6.16%
+     - -0.28% to +1.75%
+   * - The same with four I/O IDs
+     - 1 to 60
+     - +2.30% to +6.14%
+     - -0.44% to +2.03%
 
-On shared lines the slice therefore misses the target on every seed, and
-the same records replayed in answer order agree within 1%. The slice has the
-more hits, which fits requests that wait in ingress or behind a hazard while
-a WriteBack of the same line, taken after them, takes effect first. The
-class statistics equalled the DAT count in all four runs (printed, because
-the check that compares them comes after the 2% check and was not reached).
+The worst run is seed 26 of the committed test, 2790 slice hits against
+2628 in handshake order and 2768 in answer order. Seed 1, the line of
+``make test``, gives 2785 against 2654 (+4.94%). We list the miss as 2% to
+6.2% more hits than the handshake-order replay on shared lines, a range
+that holds every run above, and the same records replayed in answer order
+agree within 2.1%. The slice has
+the more hits, which fits requests that wait in ingress or behind a
+hazard while a WriteBack of the same line, taken after them, takes effect
+first. In every run the class statistics equalled the DAT count (printed,
+because the check that compares them comes after the 2% check and is not
+reached).
 
 The offered load of ``top_policy_hits_shared`` is above what the slice
 serves, so commands queue in the L2 models (the drain after the 10,000
 cycles takes about 4,000 cycles). We take this to be why most Upgrade,
 store and eviction turns find no held line among the core's last 24 and are
 skipped, because those lines are then mostly requests still queued. This
-was not measured separately. On seed 1 the turns taken were 3,596 ReadShared, 1,818
-ReadUnique, 54 Upgrade, 644 atomic, 538 store and 679 eviction, and 5,334
-turns were skipped, so the mix that ran is not the 6, 3, 2, 1, 4 and 5 of
-the draw. The figures hold for the traffic that ran.
+was not measured separately. On seed 1 the turns taken were 3,599
+ReadShared, 1,810 ReadUnique, 73 Upgrade, 638 atomic, 567 store and 705
+eviction, and 5,283 turns were skipped, so the mix that ran is not the 6,
+3, 2, 1, 4 and 5 of the draw. The figures hold for the traffic that ran.
 
 Bypass and allocation
 ---------------------
@@ -1488,14 +1477,15 @@ swept are ``top_random_16core``, ``top_random_hot``, ``top_reset_under_traffic``
 ``top_reclaim_mask_change``, ``top_maint_share``,
 ``top_uc5_error_injection``, ``top_io_cap``, ``top_axi_errors``,
 ``top_protocol_errors``, ``top_ack_backpressure``, ``top_mem_b_backpressure``,
-``top_io_ar_backpressure`` and ``top_snprsp_accept_bound``. Note that
+``top_io_ar_backpressure``, ``top_snprsp_accept_bound`` and
+``top_policy_hits_shared``. Note that
 ``top_policy_hits`` draws its traffic from fixed streams, so only its memory
 and L2 timing follow the seed.
 
-Sweep of the final RTL
-----------------------
+Sweep of the RTL of ``43eca02``
+-------------------------------
 
-The final RTL (the ``rtl/`` of ``43eca02``) was swept on one ``tb_top``
+The ``rtl/`` of ``43eca02``, before the change to the I/O write order, was swept on one ``tb_top``
 build of commit ``a17f367``, made by the flags of ``make test`` less the
 coverage counters and at ``-O1`` instead of ``-O0``, which made the tests
 about four times faster. One C++ file of that build
@@ -1515,7 +1505,7 @@ causes, each listed:
 * ``top_policy_hits_shared`` fails on every seed with "hits differ by more
   than 2%". Against the model replayed in port handshake order the slice
   has 3.47% to 5.07% more hits on this build, the target miss listed in
-  the README. On seed 1 the build of ``make test`` gives 2.79% instead of
+  the README. On seed 1 the build of ``make test`` then gave 2.79% instead of
   4.44%, so the two builds do not run the same cycles from one seed. We
   have not found which of their differences causes that.
 * ``top_io_random`` fails on seeds 13 and 20 with a scoreboard mismatch.
@@ -1525,7 +1515,7 @@ causes, each listed:
 * ``top_snprsp_accept_bound`` fails seed 2 with its window not reached, as
   listed before. The test has since changed its phase 2 so that R beats
   meet the snoop answers, and the changed test passes seeds 1 to 20 on a
-  build of its own tree (the final RTL), with 343 to 362 contention cycles
+  build of its own tree (the same RTL), with 343 to 362 contention cycles
   with R beats on seeds 1 to 7.
 
 Every other test passed every seed, ``top_r9_partition_change`` among them,

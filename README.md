@@ -182,10 +182,8 @@ These criteria do not hold:
   model. nb_line_buf and nb_issue_arb have no finished layout, and what is
   left of the tag pipeline and the tracker file beside their parts has no
   layout.
-- Total hits on lines shared by every core differ from the model replayed in
-  port handshake order by 2.79% to 5.32% in the build of `make test` (seeds
-  1 to 4) and by 3.47% to 5.07% in the sweep build (seeds 1 to 20), against
-  the 2% of use case 2.
+- On lines shared by every core the slice has 2% to 6.2% more hits than the
+  model replayed in port handshake order, against the 2% of use case 2.
 - top_r9_partition_change no longer reaches the window it aims at: partition
   0 allocates nothing while the reclaim walk runs. It is listed, and its
   stimulus needs traffic whose fills arrive during the walk.
@@ -216,7 +214,7 @@ figures are at `LLC_SETS=256` in Verilator.
 | AXI R busy against a 60-cycle memory, read misses | at least 85% | 99.9% | `make test` (top_r11_mem_bandwidth) |
 | AXI R busy, store misses with dirty evictions | at least 85% | 99.7% | `make test` (top_r11_mem_bandwidth) |
 | Total hits under sixteen-core traffic against the model replayed in handshake order, private lines | within 2% | 0.50% to 0.84% over seeds 1 to 4 (1792 against 1778 on seed 1) | `make test` (top_policy_hits) |
-| The same, lines shared by every core, with I/O bursts | within 2% | missed: 2.79% to 5.32% over seeds 1 to 4 (2729 against 2655 on seed 1), and within 0.9% replayed in the order of the answers | `make test` (top_policy_hits_shared) |
+| The same, lines shared by every core, with I/O bursts | within 2% | missed: 2% to 6.2% more hits. 2.76% to 6.16% over seeds 1 to 40 (worst 2790 against 2628 on seed 26), 2.30% to 6.14% over seeds 1 to 60 of the same traffic with four I/O IDs, and within 2.1% replayed in the order of the answers | `dv/seed_sweep.sh` on a `make test` build (top_policy_hits_shared; doc/verification.rst) |
 | Longest SNPRSP acceptance wait | at most 8 cycles (doc/interface.rst) | 4 cycles over every top-level test of the CI run on `89314dc` (in top_amo_random, top_flush_traffic, top_flush_under_traffic and top_policy_hits). 1 cycle in top_snprsp_accept_bound, whose WB stream carried 768 flits in 812 cycles beside 218 snoop answers with data | `make test` (nb_accept_chk, top_snprsp_accept_bound) |
 | Idle full flush at 256 sets | none stated | 16,408 cycles, with or without 512 dirty lines | `make test` (top_walk_idle_flush) |
 | Full flush under sixteen-core traffic | none stated | 34,349 cycles (46,625 when a busy way made the walk repeat) | `make test` (top_flush_under_traffic) |
@@ -266,7 +264,7 @@ only on its listed seed and with its listed failure message.
 | Issue | Reason |
 |---|---|
 | top_fwd_stale_wbb | The counterexample of rule 4 of the protocol models cannot be built at the slice's ports. The read that forwards from the second victim buffer keeps B's SF way until that buffer retires, which needs the held B response, so no back-invalidation can take the line meanwhile. The test fails with "window not reached" and stays in. tb_trackers checks the tail-forward rule at the tracker file's own ports (doc/verification.rst) |
-| Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2.79% to 5.32% more hits over seeds 1 to 4, and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 0.9%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
+| Hit target on shared lines | Use case 2 asks for total hits within 2% of the model replayed in port handshake order. With lines shared by every core (top_policy_hits_shared) the slice has 2% to 6.2% more hits (Measured results), and seed 1 fails in `make test` as a listed known issue. Replayed in the order of the answers the same records agree within 2.1%, so the gap comes from operations that take effect in another order than their handshakes: write-backs come ahead of core requests in P0, so a request waiting in ingress can hit on a line that a later WriteBack brought in. Private lines meet the target (top_policy_hits, 0.50% to 0.84%). In the shared traffic most Upgrade, store and eviction turns find no line to act on, so the mix that ran is not the stated 6:3:2:1:4:5 (doc/verification.rst) |
 | I/O scoreboard | top_io_random fails on seed 20 of the final RTL, and failed on seeds 13, 20, 23, 24 and 35 of the RTL of `43eca02`, with a fill whose data differs from the scoreboard's. On the final RTL seeds 23 and 35 fail the same way and seeds 13 and 24 pass. Seed 20 is a line of `make test`, listed in `known_issues.txt`. The slice is right and the scoreboard is wrong. A partial I/O write merged with memory reaches memory before its B, and a line operation may be seen before its burst's B (doc/interface.rst). When the scoreboard first meets the line at a core fill in that time, it takes the line from memory, which already holds the I/O write, and then applies the write a second time at its B, over the cores' later stores. On the RTL of `43eca02` every expected word of seeds 13 and 20 equaled the I/O payload, and on the final RTL seed 20 fails on the same line and words. Seeds 23 and 35 of the final RTL fail in the same way at a fill of an I/O line and were not traced further. Not fixed |
 | Stress settings | Memory latency, AXI and L2 backpressure and snoop answer delays are fixed inside each test and vary only with its seed, and no test delays CompAcks by a setting. Runs of the random tests at seeds 21 to 55 with longer traffic, request noise, `+mem_aw_waits_w` and `IO_CAP` at 1 and 3 (about 175 runs on the final RTL) found no fault of the slice, but extreme latencies, caps at 1 and hot sets of one or two lines have not run |
 | I/O order checks | The read half of the beat-order rule (design review row P2) changes no outcome seen at the ports, because a later read of a burst keeps its MSHR until the earlier line is read out, so top_io_read_burst_order reaches its window only on the RTL with the rule and `nb_io_port_chk` is the check that tells the two apart. `nb_io_port_chk` states the write rule from the same plan fields that the write side uses, so it catches a fault in the port's bookkeeping but not a wrong rule. The testbench's `nb_io_order_chk` checks each write bind against the tracker file's own snoop, memory read and modify state, but it cannot see the data pass, so it does not catch a line released between its modify step and its data pass. No test makes the data pass of a held write line wait for a victim and pass again, so a fault that released the next line at that retry survived the tests that were tried with `nb_io_port_chk` bound (top_io_stash_at_limit, top_io_burst_alloc_order and top_uc4_partitions_stash). top_r5_io_same_id_order does not fail when the same-AWID hold is removed, because its consumer's own copy is invalidated on the same slow path; top_io_same_id_snoop_order and `nb_io_port_chk` do. top_io_burst_alloc_order checks the outcome only, because the rule closes the window it once counted |
